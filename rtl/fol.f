@@ -1,0 +1,17 @@
+rtl/fol_pkg.sv
+rtl/fol_ram_sp.sv
+rtl/fol_ram_1r1w.sv
+rtl/fol_fifo.sv
+rtl/fol_axi_wr_arb.sv
+rtl/fol_regs.sv
+rtl/fol_ingress.sv
+rtl/fol_acq.sv
+rtl/fol_sync.sv
+rtl/fol_fade.sv
+rtl/fol_mf.sv
+rtl/fol_spill.sv
+rtl/fol_jobq.sv
+rtl/fol_siso.sv
+rtl/fol_ilv.sv
+rtl/fol_out.sv
+rtl/fol_top.sv
