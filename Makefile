@@ -1,0 +1,51 @@
+# Foligno-RX build and check targets
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILD := build
+export TMPDIR := /tmp
+
+LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
+YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
+
+.PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test model-test clean
+
+all: ci
+
+ci: lint elab test
+
+lint: lint-default lint-lean
+
+lint-default:
+	@echo "lint: verilator -Wall, default build"
+	verilator --lint-only -Wall syn/lint_waivers.vlt -f rtl/fol.f --top-module fol_top
+	@echo "lint: slang, default build"
+	slang --quiet -f rtl/fol.f --top fol_top
+
+lint-lean:
+	@echo "lint: verilator -Wall, lean build"
+	verilator --lint-only -Wall syn/lint_waivers.vlt -f rtl/fol_lean.f --top-module fol_top $(LEAN_PARAMS)
+	@echo "lint: slang, lean build"
+	slang --quiet -f rtl/fol_lean.f --top fol_top $(LEAN_PARAMS)
+
+elab: elab-default elab-lean
+
+elab-default:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys, default build"
+	yosys -q -l $(BUILD)/elab/default.log -p "read_slang -f rtl/fol.f --top fol_top; \
+	  hierarchy -check -top fol_top; proc; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+
+elab-lean:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys, lean build"
+	yosys -q -l $(BUILD)/elab/lean.log -p "read_slang -f rtl/fol_lean.f --top fol_top $(YOSYS_LEAN); \
+	  hierarchy -check -top fol_top; proc; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+
+test:
+	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -q -rA dv
+
+clean:
+	rm -rf $(BUILD)

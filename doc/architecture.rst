@@ -1,0 +1,182 @@
+Foligno-RX microarchitecture
+============================
+
+Foligno-RX runs on one 320 MHz clock with one synchronous active-low reset.
+It has two halves joined through system memory. The front end demodulates
+every channel in real time on one time-multiplexed datapath and spills 6-bit
+channel LLRs into per-channel rings. The decoder fetches each finished burst
+back as a job and iterates one soft-in soft-out engine between the inner GMSK
+trellis and the outer convolutional code. This document is for designers who
+change the RTL. The port-level behaviour is in the interface specification.
+
+.. code-block:: text
+
+      AXI4-Stream                                             APB4
+          |                                                    |
+     +----v-----+  +-----+  +------+  +------+  +----+  +-------v--+
+     | ingress  |->| acq |->| sync |->| fade |->| mf |->|  spill   |
+     | context  |  +-----+  +------+  +------+  +----+  |  rings   |
+     |   RAM    |<---------- record write-back ---------|          |
+     +----------+                                       +----+-----+
+                                                             | job entries
+     +---------+   +------+   +------+   +-----+        +----v-----+
+     |  regs   |   | out  |<--| ilv  |<->| siso|<-------|   jobq   |
+     +---------+   +--+---+   +------+   +-----+        +----+-----+
+                      |                                      |
+                      +------------ AXI4 manager ------------+
+
+Front end
+---------
+
+Slot pipeline
+~~~~~~~~~~~~~
+
+Every accepted sample gets a slot of 20 cycles (``SLOT_CYCLES``), which gives
+16 MS/s of capacity against the 12.8 MS/s that 128 channels at two samples
+per symbol and 50 ksym/s offer. fol_ingress pulses ``slot`` at the start of
+each slot. On that edge every stage captures the token of the stage before it
+and then has the whole slot to update it. The token (``fe_tok_t``) carries the
+channel number, the raw sample, the channel's 512-bit context record and the
+fields that stages hand to later stages: up to two interpolants from
+fol_sync, the symbol LLR and its index from fol_mf, and burst-level estimates
+for the job header. No stage waits on another, on AXI or on software.
+
+Stage order is fol_ingress, fol_acq, fol_sync, fol_fade (``FADE_EN`` only),
+fol_mf and fol_spill. fol_spill hands the token back to fol_ingress, which
+writes the record into the context RAM during the next slot. fol_ingress holds
+back a sample whose channel already has a token in flight, so a stage never
+sees a stale record. The channelizer's round-robin order never triggers the
+hold-off, because a channel's next sample arrives 128 samples later.
+
+Channel context
+~~~~~~~~~~~~~~~
+
+The context RAM holds one 512-bit record per channel (128 x 512, single
+port), read once and written once per slot. The record (``ctx_rec_t``) has a
+96-bit common part and a 416-bit view. The common part holds the mode,
+the captured profile index and copy, the burst sequence number, the symbol
+counter, the level and noise estimates, and the error terms that fol_mf
+passes back to fol_sync. The view is a union. In search mode it is the
+acquisition history of fol_acq. In verify and track mode it is split between
+fol_sync (160 bits), fol_fade (64 bits) and fol_mf (192 bits). A channel is
+never in both modes, and this overlay is what keeps the front end inside the
+SRAM budget. Each unit casts its slice to a struct of its own package.
+
+A channel reset sets a bit in a 128-bit pending vector in fol_ingress. The
+channel's reset token then takes a slot that has no sample, carries the idle
+record down the pipeline and takes effect in fol_spill, which broadcasts an
+abort for the channel to fol_jobq.
+
+Profile copies
+~~~~~~~~~~~~~~
+
+Each of the eight profiles has shadow registers and two physical copies. A
+channel captures the current copy at detection and holds it to the end of the
+burst. fol_regs counts the holders of every copy, incremented by fol_acq at
+capture and decremented by fol_ingress when a record that held a copy is
+written back without it. A commit writes the shadow into the copy that is not
+current, after fol_ilv's checker accepts it, and only if that copy has no
+holders. Because fol_acq reports the capture in the cycle it reads the current
+copy, a commit can never overwrite a copy that a channel has just captured.
+
+Decoder
+-------
+
+fol_jobq keeps a 64-entry queue of job entries in arrival order, with the
+channel of every entry in flops so that an abort marks them all in one cycle.
+Two working banks of 2,352 six-bit LLRs form a ping-pong: while fol_siso
+decodes from one bank, fol_jobq reads the next job's header and symbols into
+the other with up to four outstanding reads of up to 16 beats. An iteration is
+an inner half over every spilled symbol and then an outer half over K+20
+steps. Decoding stops at the header's iteration limit, or from the second
+iteration on when the outer decisions pass the CRC and equal those of the
+previous iteration.
+
+fol_siso is one sliding-window max-log-MAP engine with eight add-compare-select
+units, window 32 and a dummy backward warm-up of 32 steps. The inner half runs
+the four-state trellis of the Laurent main pulse at 1.5 cycles per step, two
+of its three recursions in every cycle. The outer half runs up to 16 states at
+two cycles per recursion step, and its terminated last window needs no
+warm-up. The ACS loop is add, compare and select. Normalization and the max*
+correction of the previous step are folded into the next step's carry-save
+branch add. The budget is 12 cycles per information bit per iteration.
+
+fol_ilv holds the extrinsic store in inner data order, generates the
+interleaver addresses with add-only recurrences, keeps the decision bank and
+checks the CRC. It also holds the profile checker, which runs the same
+generator over a visited map to prove that a profile's permutation is a
+bijection. fol_out writes the payload, the status record and the completion
+entry, in that order, and advances ``COMP_HEAD`` only after the last write
+response.
+
+A small arbiter merges the write bursts of fol_spill (ID 0) and fol_out (ID
+1), one whole burst at a time. Reads belong to fol_jobq alone.
+
+SRAM budget
+-----------
+
+Every array of 512 bits or more sits behind a RAM wrapper (single port, or
+one read and one write port, no write mask, like the ASAP7 macros). The
+budget is 160,000 bits counted at logical size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 35 20
+
+   * - RAM
+     - Unit
+     - Organization
+     - Bits
+   * - Channel context
+     - fol_ingress
+     - 128 x 512
+     - 65,536
+   * - Soft-symbol staging
+     - fol_spill
+     - 128 x 32 x 6
+     - 24,576
+   * - Ring state and pending slots
+     - fol_spill
+     - 128 x 48
+     - 6,144
+   * - Job queue
+     - fol_jobq
+     - 64 x 32
+     - 2,048
+   * - Working banks
+     - fol_jobq
+     - 2 x 2,352 x 6
+     - 28,224
+   * - Extrinsic store
+     - fol_ilv
+     - 2,088 x 6
+     - 12,528
+   * - Decision bank
+     - fol_ilv
+     - 1,040 x 1
+     - 1,040
+   * - Interleaver check map
+     - fol_ilv
+     - 2,112 x 1
+     - 2,112
+   * - Window memory
+     - fol_siso
+     - alpha 32 x 16 x 10, inputs 64 x 13
+     - 5,952
+   * - Total
+     -
+     -
+     - 148,160
+
+Deviations
+----------
+
+Fade estimates are extrapolated along the line through the last two pilot
+groups instead of being interpolated toward the next group. Interpolation
+would need every channel's samples delayed by one pilot spacing, at least
+40 kbit at usable widths, which the SRAM budget cannot hold.
+
+Spill staging holds 32 symbols per channel instead of the 64 that the
+requirements name. With a 512-bit context record, 64 symbols bring the total
+to about 164.5 kbit, above the 160 kbit limit. A 16-symbol half leaves 320 us
+to drain one 2-beat burst.

@@ -1,0 +1,163 @@
+Design review
+=============
+
+The plan was reviewed before design work by readers who had no part in it.
+They worked concrete cases through it, recomputed its budgets and reported
+only faults they could show. A second reading of the plan later added the
+cases marked S1 to S6. Each row gives the failing case, its severity, the fix
+or the reason for none, and the test or run that shows it. A test named here
+that is not yet in the suite is listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - R1
+     - The track view needs about 448 bits at the narrowest widths, and at
+       that record size the RAM total reaches about 164.5 kbit.
+     - high
+     - The record is 512 bits and spill staging drops to 32 symbols per
+       channel. The total is 148,160 bits, a recorded deviation.
+     - ``make synth`` RAM report (not yet built)
+   * - R2
+     - Add, compare, select, max* lookup, correction add and subtractive
+       normalization in one cycle take about 3.95 ns at the slow corner.
+     - high
+     - Normalization and the max* correction are folded into the next
+       step's carry-save branch add, leaving add, compare, select.
+     - ``make synth`` timing with and without ``MAXSTAR_EN`` (not yet
+       built)
+   * - R3
+     - At K = 64 with warm-up on every outer window the engine needs 12.1 to
+       13.4 cycles per bit, and 14.4 with D = 8, P = 8.
+     - high
+     - Two inner recursions run in every cycle, the terminated last outer
+       window skips warm-up, and a commit requires D >= 8·P.
+     - fol_siso cycle counters at K = 64 and K = 1,024
+       (``dv/tests/siso``)
+   * - R4
+     - The inner forward pass and the warm-up read two windows in one cycle
+       from a one-read store.
+     - medium
+     - A 64 x 13 input buffer, and alphas at 10 bits, within the budget.
+     - fol_siso cycle counters, ``make synth`` RAM report
+   * - R5
+     - 128 aligned channels peak in consecutive slots and each needs about
+       32 CORDIC iterations.
+     - medium
+     - A pipelined CORDIC whose work spreads over the channel's following
+       slots.
+     - top-level test with every test channel starting a burst in the same
+       symbol
+   * - R6
+     - With an all-zero pilot pattern given as alpha, the absolute sign of a
+       pilot group depends on the parity of the data before it.
+     - high
+     - Patterns are PAM signs p, the transmitter picks alpha to produce
+       them, and the inner trellis keeps only branches that produce them.
+     - top-level test with random data and an all-zero pilot pattern
+   * - R7
+     - A 16-byte header puts data halves across 4 KB and across the ring's
+       end.
+     - high
+     - 32-byte headers, 32-byte reservations, 4 KB ring base and size,
+       16-byte halves, and fetch reads split at 4 KB and at the ring's end.
+     - ring-wrap tests in ``dv/tests/spill`` and at the top level, and the
+       4 KB assertions on the AXI port
+   * - R8
+     - A queued job decodes with a profile committed after its burst, and a
+       commit mid-burst makes spill overrun its reservation.
+     - high
+     - Self-contained 32-byte headers, two profile copies, and commits only
+       to the copy no channel holds.
+     - commit tests in ``dv/tests/regs`` and the top-level commit test
+   * - R9
+     - A job's first iteration reads the previous job's extrinsics and
+       decisions and stops early.
+     - medium
+     - The inner a priori is forced to 0 in iteration 1, and early stop is
+       possible from iteration 2 on.
+     - top-level test with the same payload on consecutive jobs
+   * - R10
+     - Ring space of jobs that complete without a fetch is never returned.
+     - high
+     - A job returns its space in per-channel order when it leaves the
+       queue side, fetched or not.
+     - ``dv/tests/jobq`` return order, SLVERR and reset tests with
+       sustained traffic
+   * - R11
+     - A burst ending on the cycle its channel is reset escapes the abort
+       while waiting for its write responses or in the pending slot.
+     - high
+     - A reset aborts every job of the channel created before it takes
+       effect, wherever the job is.
+     - ``dv/tests/spill`` and ``dv/tests/jobq`` abort cases
+   * - R12
+     - The checker accepts K = 1,032 and coefficient sets whose generator
+       emits addresses beyond N.
+     - high
+     - The checker enforces the ranges of K, f1, f2, D and P and the symbol
+       limit before the bijection check.
+     - ``dv/tests/ilv`` checker refusals, register commit tests
+   * - R13
+     - A reset with AXI transactions outstanding leaves stale beats and
+       responses.
+     - medium
+     - ``i_rst_n`` is also ARESETn of the manager, and a block-only reset
+       must follow ``CTRL.QUIESCE`` and ``STATUS.IDLE``.
+     - top-level reset tests
+   * - R14
+     - With mixed burst lengths at worst alignment, a channel sending short
+       bursts loses bursts while its pending slot waits.
+     - medium
+     - No fix. The throughput target with equal bursts is met and a larger
+       pending store costs SRAM. Drops are counted.
+     - known issue in the README
+   * - S1
+     - At Es/N0 = 20 dB the LLR saturates at 31 while the ISI weight keeps
+       growing with the LLR scale, so the inner trellis flips symbols whose
+       neighbours have the opposite sign.
+     - high
+     - The LLR scale is capped so the nominal amplitude stays inside the
+       6-bit range, and the ISI weight follows the capped scale.
+     - ``dv/tests/mf`` saturation case, fol_siso high-SNR case
+   * - S2
+     - A false detection before a true preamble overwrites the search
+       history, and the real burst is missed.
+     - high
+     - See the acquisition section of the interface specification for the
+       candidate rule.
+     - ``dv/tests/acq`` false-candidate case
+   * - S3
+     - Normalization against a state that the pilots made unreachable clips
+       every metric and erases the known state.
+     - high
+     - The reference state follows a legal path through the known
+       symbols.
+     - fol_siso test with lead and pilots ending in -1, -1
+   * - S4
+     - With a CRC initial value of 0, a blocked burst decodes to all zeros
+       and passes the CRC.
+     - high
+     - The CRC starts at 0xFFFF, and the bit order and the absence of a
+       final XOR are specified.
+     - top-level test with all data LLRs zero expecting CRC_FAIL
+   * - S5
+     - A new job overtakes its channel's pending job and frees ring space
+       that the pending job still needs.
+     - high
+     - A new entry goes straight to the queue only when no pending slot is
+       occupied.
+     - ``dv/tests/spill`` pending-order case
+   * - S6
+     - A channel that stops receiving samples can never be reset, so it
+       holds its profile copy and blocks commits.
+     - medium
+     - Pending resets use slots that have no sample, and any change of a
+       channel's enable requests the same reset.
+     - ``dv/tests/ingress`` silent-channel reset case

@@ -1,0 +1,86 @@
+"""Build and run one cocotb test module on Verilator."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = Path(os.environ.get("FOL_BUILD_DIR", ROOT / "build"))
+RTL = ROOT / "rtl"
+
+# A mutant run points FOL_RTL_DIR at a patched copy of rtl/
+RTL_OVERRIDE = os.environ.get("FOL_RTL_DIR")
+
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+    "-Wno-DECLFILENAME",
+    "-O2",
+]
+
+
+def rtl_files(file_list="fol.f"):
+    """Return the sources named in an rtl/ file list, in order."""
+    names = []
+    for line in (ROOT / "rtl" / file_list).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith(("#", "-", "+")):
+            names.append(ROOT / line)
+    return names
+
+
+def _redirect(source):
+    """Map a file under rtl/ to the mutant copy when one is active."""
+    path = Path(source).resolve()
+    if RTL_OVERRIDE and path.is_relative_to(RTL):
+        return Path(RTL_OVERRIDE) / path.relative_to(RTL)
+    return path
+
+
+def run(
+    toplevel,
+    sources,
+    test_module,
+    test_dir,
+    build_name,
+    parameters=None,
+    testcase=None,
+    seed=1,
+    extra_env=None,
+    extra_args=None,
+):
+    """Build toplevel into build/<build_name> and run test_module against it."""
+    build_dir = BUILD / build_name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(_redirect(s)) for s in sources],
+        hdl_toplevel=toplevel,
+        build_dir=str(build_dir),
+        parameters=parameters or {},
+        build_args=VERILATOR_ARGS + list(extra_args or []),
+        timescale=("1ns", "1ps"),
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])}
+    env.update(extra_env or {})
+    print(f"running {test_module} on {toplevel} in {build_dir}", flush=True)
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=str(build_dir),
+        test_dir=str(test_dir),
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+    )
+    total, failed = get_results(results)
+    print(f"{test_module}: {total - failed} of {total} cocotb tests passed", flush=True)
+    assert total > 0, f"{test_module} ran no test"
+    assert failed == 0, f"{test_module}: {failed} of {total} cocotb tests failed"
