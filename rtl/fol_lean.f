@@ -1,4 +1,6 @@
 rtl/fol_pkg.sv
+rtl/fol_jobq_pkg.sv
+rtl/fol_ilv_pkg.sv
 rtl/fol_ram_sp.sv
 rtl/fol_ram_1r1w.sv
 rtl/fol_fifo.sv
@@ -13,4 +15,6 @@ rtl/fol_jobq.sv
 rtl/fol_siso.sv
 rtl/fol_ilv.sv
 rtl/fol_out.sv
+rtl/fol_jobq_fetch.sv
+rtl/fol_ilv_chk.sv
 rtl/fol_top.sv
