@@ -1,4 +1,5 @@
 rtl/fol_pkg.sv
+rtl/fol_spill_pkg.sv
 rtl/fol_jobq_pkg.sv
 rtl/fol_ilv_pkg.sv
 rtl/fol_ram_sp.sv
@@ -10,6 +11,7 @@ rtl/fol_ingress.sv
 rtl/fol_acq.sv
 rtl/fol_sync.sv
 rtl/fol_mf.sv
+rtl/fol_spill_wr.sv
 rtl/fol_spill.sv
 rtl/fol_jobq.sv
 rtl/fol_siso.sv

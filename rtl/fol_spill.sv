@@ -2,6 +2,7 @@
 
 module fol_spill
   import fol_pkg::*;
+  import fol_spill_pkg::*;
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -19,7 +20,10 @@ module fol_spill
     output axi_w_t                o_w,
     input  logic                  i_b_valid,
     output logic                  o_b_ready,
+    // Bit 1 alone marks SLVERR and DECERR
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [     1:0] i_b_resp,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Job entries
     output logic                  o_job_valid,
     input  logic                  i_job_ready,
@@ -41,32 +45,845 @@ module fol_spill
     output logic                  o_evt_job_created
 );
 
-  // Stub body
-  fe_tok_t tok_r;
+  localparam int RING_W = $bits(ring_state_t);
+  localparam int SWEEP_W = CH_W + 1;
+  localparam int REM_W = 8;
+  localparam int DIV_STEPS = SYM_W;
+  localparam logic [SLOT_CNT_W-1:0] PHASE_LAST = SLOT_CNT_W'(SLOT_CYCLES - 1);
+  localparam logic [SLOT_CNT_W-1:0] PH_PROF = SLOT_CNT_W'(0);
+  localparam logic [SLOT_CNT_W-1:0] PH_DIV_INIT = SLOT_CNT_W'(1);
+  localparam logic [SLOT_CNT_W-1:0] PH_DIV_LAST = SLOT_CNT_W'(1 + DIV_STEPS);
+  localparam logic [SLOT_CNT_W-1:0] PH_SYMS = SLOT_CNT_W'(2 + DIV_STEPS);
+  localparam logic [SLOT_CNT_W-1:0] PH_READ = SLOT_CNT_W'(14);
+  localparam logic [SLOT_CNT_W-1:0] PH_LOAD = SLOT_CNT_W'(15);
+  localparam logic [SLOT_CNT_W-1:0] PH_CALC = SLOT_CNT_W'(16);
+  localparam logic [SLOT_CNT_W-1:0] PH_NEXT = SLOT_CNT_W'(17);
+  localparam logic [SLOT_CNT_W-1:0] PH_COMMIT = SLOT_CNT_W'(18);
+  localparam logic [SLOT_CNT_W-1:0] PH_HDR = SLOT_CNT_W'(19);
+  // Other ring-state accesses take three cycles and must end before PH_READ
+  localparam logic [SLOT_CNT_W-1:0] PH_OP_LAST = PH_READ - SLOT_CNT_W'(3);
+
+  typedef enum logic [1:0] {
+    JOB_IDLE  = 2'd0,
+    JOB_OFFER = 2'd1,
+    JOB_OP    = 2'd2,
+    JOB_WAIT  = 2'd3
+  } job_state_e;
+
+  typedef enum logic [1:0] {
+    ADM_IDLE  = 2'd0,
+    ADM_OP    = 2'd1,
+    ADM_WAIT  = 2'd2,
+    ADM_OFFER = 2'd3
+  } adm_state_e;
+
+  typedef enum logic [1:0] {
+    OP_PEND   = 2'd0,
+    OP_REWIND = 2'd1,
+    OP_FREE   = 2'd2,
+    OP_ADMIT  = 2'd3
+  } op_kind_e;
+
+  // Slot phase and token
+  logic        [     SWEEP_W-1:0] sweep_r;
+  logic                           init_r;
+  logic        [  SLOT_CNT_W-1:0] phase_r;
+  fe_tok_t                        tok_r;
+  // The verify threshold belongs to fol_mf
+  /* verilator lint_off UNUSEDSIGNAL */
+  prof_t                          prof_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  RING_OFF_W-1:0] ring_units;
+
+  // Burst size
+  logic        [       SYM_W-1:0] n_r;
+  logic        [       SYM_W-1:0] dividend_r;
+  logic        [       REM_W-1:0] rem_r;
+  logic        [       SYM_W-1:0] quo_r;
+  logic        [         REM_W:0] rem_shift;
+  logic                           rem_ge;
+  logic        [       SYM_W-1:0] syms_r;
+  logic        [       RSV_W-1:0] need_r;
+
+  // Token ring-state update
+  ring_state_t                    rs_r;
+  logic                           busy;
+  logic        [    RING_OFF_W:0] wr_adv_raw;
+  logic        [    RING_OFF_W:0] wr_back_raw;
+  logic                           a_active_r;
+  logic                           a_reserve_r;
+  logic                           a_ring_full_r;
+  logic        [  RING_OFF_W-1:0] a_hdr_off;
+  logic        [  RING_OFF_W-1:0] a_wr_adv_r;
+  logic        [  RING_OFF_W-1:0] a_wr_back_r;
+  logic        [       RSV_W-1:0] a_size_r;
+  logic                           tok_store;
+  logic                           tok_sym_ok;
+  logic        [    RING_OFF_W:0] unit_raw;
+  ring_state_t                    word_nxt;
+  logic                           b_valid_r;
+  logic                           b_reset_r;
+  logic                           b_reserve_r;
+  logic                           b_ring_full_r;
+  logic                           b_put_r;
+  logic                           b_bad_r;
+  logic                           b_full_half_r;
+  logic                           b_half_push_r;
+  logic                           b_final_r;
+  logic        [  RING_OFF_W-1:0] b_unit_r;
+  logic        [  RING_OFF_W-1:0] b_hdr_off_r;
+  logic        [       RSV_W-1:0] b_size_r;
+  ring_state_t                    b_word_r;
+  logic                           commit;
+  logic                           overrun;
+  logic                           room_half;
+  logic                           room_final;
+  logic                           push_half;
+  logic                           push_final;
+  logic                           lost_half;
+  logic                           lost_final;
+  logic                           err_set_tok;
+  logic                           err_now;
+  logic                           hdr_req_r;
+  // The reserved word of the header is zero and is not buffered
+  /* verilator lint_off UNUSEDSIGNAL */
+  hdr_t                           hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Error flags and lost-final job
+  logic        [      NUM_CH-1:0] err_r;
+  logic                           tokjob_valid_r;
+  job_entry_t                     tokjob_r;
+
+  // Staging RAM
+  logic                           stage_en;
+  logic                           stage_we;
+  logic        [STAGE_ADDR_W-1:0] stage_addr;
+  logic        [     STAGE_W-1:0] stage_wdata;
+  logic        [     STAGE_W-1:0] stage_rdata;
+  logic                           stage_put_r;
+  logic        [             3:0] stage_pos_r;
+  logic        [       LLR_W-1:0] stage_llr_r;
+  logic        [STAGE_ADDR_W-1:0] stage_addr_r;
+  logic                           eng_stage_rd;
+  logic        [STAGE_ADDR_W-1:0] eng_stage_addr;
+
+  // Write engine
+  wr_req_t                        req;
+  logic                           req_valid;
+  hdr_buf_t                       hdr_buf;
+  logic        [             4:0] req_free;
+  logic                           hdr_free;
+  logic                           wr_busy;
+  logic                           wr_wait;
+  logic                           done_valid;
+  logic                           done_ready;
+  wr_trk_t                        done;
+  logic                           done_err;
+  logic                           b_err_valid;
+  logic        [        CH_W-1:0] b_err_ch;
+
+  // Job placement and pending slots
+  job_state_e                     job_state_r;
+  job_entry_t                     job_r;
+  logic                           job_direct;
+  logic        [      NUM_CH-1:0] occupied_r;
+  adm_state_e                     adm_state_r;
+  job_entry_t                     adm_r;
+  logic        [        CH_W-1:0] adm_rr_r;
+  logic        [        CH_W-1:0] adm_pick;
+  logic                           abort_now;
+
+  // Ring-state RAM port and other accesses
+  logic                           ring_en;
+  logic                           ring_we;
+  logic        [        CH_W-1:0] ring_addr;
+  ring_state_t                    ring_wdata;
+  logic        [      RING_W-1:0] ring_rdata;
+  logic                           free_valid_r;
+  ring_free_t                     free_r;
+  logic                           op_window;
+  logic                           op_start;
+  op_kind_e                       op_kind;
+  logic        [        CH_W-1:0] op_ch;
+  logic        [             1:0] op_step_r;
+  op_kind_e                       op_kind_r;
+  logic        [        CH_W-1:0] op_ch_r;
+  logic        [       RSV_W-1:0] op_size_r;
+  logic                           job_pend_r;
+  ring_state_t                    op_rd_r;
+  ring_state_t                    ring_rd;
+  ring_state_t                    op_word;
+  logic        [    RING_OFF_W:0] op_back_raw;
+
+  // ---------------------------------------------------------------------------
+  // Slot phase, sweep and token
+  // ---------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tok_r <= '0;
-    end else if (i_slot) begin
-      tok_r <= i_tok;
+      sweep_r <= '0;
+      init_r  <= 1'b0;
+      phase_r <= PHASE_LAST;
+      tok_r   <= '0;
+    end else begin
+      if (!init_r) begin
+        sweep_r <= sweep_r + 1'b1;
+        if (sweep_r == SWEEP_W'(NUM_CH - 1)) begin
+          init_r <= 1'b1;
+        end
+      end
+      if (i_slot) begin
+        phase_r <= '0;
+        tok_r   <= i_tok;
+      end else if (phase_r != PHASE_LAST) begin
+        phase_r <= phase_r + 1'b1;
+      end
     end
   end
 
   assign o_tok = tok_r;
-  assign o_aw_valid = 1'b0;
-  assign o_aw = '0;
-  assign o_w_valid = 1'b0;
-  assign o_w = '0;
-  assign o_b_ready = 1'b1;
-  assign o_job_valid = 1'b0;
-  assign o_job = '0;
-  assign o_free_ready = 1'b1;
-  assign o_abort_valid = 1'b0;
-  assign o_abort_ch = '0;
-  assign o_idle = 1'b1;
-  assign o_evt_ring_full = 1'b0;
-  assign o_evt_pend_drop = 1'b0;
-  assign o_evt_spill_err = 1'b0;
-  assign o_evt_job_created = 1'b0;
+  assign ring_units = {i_cfg.ring_size, RING_PAGE_UNITS_LOG2'(0)};
+
+  // Look up the profile and size the burst by restoring division
+  assign rem_shift = {rem_r, dividend_r[SYM_W-1]};
+  assign rem_ge = (rem_shift >= (REM_W + 1)'(prof_r.d));
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PH_PROF) begin
+      prof_r <= i_cfg.prof[tok_r.rec.common.prof_idx][tok_r.rec.common.prof_copy];
+    end
+    if (phase_r == PH_DIV_INIT) begin
+      n_r        <= SYM_W'({prof_r.k, 1'b0}) + SYM_W'(2 * (CRC_BITS + TAIL_BITS));
+      dividend_r <= SYM_W'({prof_r.k, 1'b0}) + SYM_W'(2 * (CRC_BITS + TAIL_BITS) - 1);
+      rem_r      <= '0;
+      quo_r      <= '0;
+    end else if (phase_r > PH_DIV_INIT && phase_r <= PH_DIV_LAST) begin
+      dividend_r <= dividend_r << 1;
+      rem_r      <= rem_ge ? REM_W'(rem_shift - (REM_W + 1)'(prof_r.d)) : REM_W'(rem_shift);
+      quo_r      <= {quo_r[SYM_W-2:0], rem_ge};
+    end
+    if (phase_r == PH_SYMS) begin
+      syms_r <= (prof_r.p == '0) ? n_r : n_r + SYM_W'(prof_r.p * quo_r);
+    end
+    if (phase_r == PH_LOAD) begin
+      need_r <= RSV_W'(((syms_r + SYM_W'(STAGE_SYMS - 1)) >> 5) + 1'b1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token update of the ring state
+  // ---------------------------------------------------------------------------
+
+  assign busy = wr_busy
+      || (job_state_r != JOB_IDLE && job_r.ch == tok_r.ch)
+      || (tokjob_valid_r && tokjob_r.ch == tok_r.ch);
+  assign wr_adv_raw = {1'b0, rs_r.wr_pos} + (RING_OFF_W + 1)'(need_r);
+  assign wr_back_raw = {1'b0, rs_r.wr_pos} - (RING_OFF_W + 1)'(rs_r.cur_size);
+
+  // Decide the reservation and the header position
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PH_LOAD) begin
+      rs_r <= ring_rd;
+    end
+    if (phase_r == PH_CALC) begin
+      a_active_r    <= (rs_r.cur_size != '0);
+      a_reserve_r   <= 1'b0;
+      a_ring_full_r <= 1'b0;
+      if (tok_r.verify_pass && !tok_r.is_reset && rs_r.cur_size == '0) begin
+        if (!busy && i_cfg.ring_size != '0
+            && (RING_OFF_W + 1)'(need_r) <= {1'b0, ring_units} - {1'b0, rs_r.used}) begin
+          a_reserve_r <= 1'b1;
+        end else begin
+          a_ring_full_r <= 1'b1;
+        end
+      end
+      a_wr_adv_r <= (wr_adv_raw >= {1'b0, ring_units}) ?
+          RING_OFF_W'(wr_adv_raw - {1'b0, ring_units}) : RING_OFF_W'(wr_adv_raw);
+      a_wr_back_r <= wr_back_raw[RING_OFF_W] ?
+          RING_OFF_W'(wr_back_raw + {1'b0, ring_units}) : RING_OFF_W'(wr_back_raw);
+      a_size_r <= (rs_r.cur_size == '0) ? need_r : rs_r.cur_size;
+    end
+  end
+
+  assign a_hdr_off = a_reserve_r ? rs_r.wr_pos : a_wr_back_r;
+
+  // Place the symbol and form the new ring state
+  assign tok_store = tok_r.valid && !tok_r.is_reset && tok_r.sym_valid
+      && (a_active_r || a_reserve_r);
+  assign tok_sym_ok = (tok_r.sym_idx < syms_r);
+  assign unit_raw = {1'b0, a_hdr_off} + (RING_OFF_W + 1)'(tok_r.sym_idx[SYM_W-1:5]) + 1'b1;
+
+  always_comb begin
+    word_nxt = rs_r;
+    if (tok_r.is_reset) begin
+      if (a_active_r) begin
+        word_nxt.wr_pos   = a_wr_back_r;
+        word_nxt.used     = rs_r.used - RING_OFF_W'(rs_r.cur_size);
+        word_nxt.cur_size = '0;
+      end
+      if (occupied_r[tok_r.ch]) begin
+        word_nxt.pend_aborted = 1'b1;
+      end
+    end else begin
+      if (a_reserve_r) begin
+        word_nxt.wr_pos   = a_wr_adv_r;
+        word_nxt.used     = rs_r.used + RING_OFF_W'(need_r);
+        word_nxt.cur_size = need_r;
+      end
+      if (tok_store && tok_r.sym_last) begin
+        word_nxt.cur_size = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_valid_r <= 1'b0;
+    end else if (phase_r == PH_NEXT) begin
+      b_valid_r <= tok_r.valid;
+    end else if (phase_r == PH_COMMIT) begin
+      b_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PH_NEXT) begin
+      b_reset_r <= tok_r.is_reset;
+      b_reserve_r <= a_reserve_r;
+      b_ring_full_r <= a_ring_full_r;
+      b_put_r <= tok_store && tok_sym_ok;
+      b_bad_r <= tok_store && !tok_sym_ok;
+      b_full_half_r <= tok_store && tok_sym_ok && (tok_r.sym_idx[3:0] == 4'hF);
+      b_half_push_r <= tok_store && tok_sym_ok && (tok_r.sym_idx[3:0] == 4'hF || tok_r.sym_last);
+      b_final_r <= tok_store && tok_r.sym_last;
+      b_unit_r      <= (unit_raw >= {1'b0, ring_units}) ?
+          RING_OFF_W'(unit_raw - {1'b0, ring_units}) : RING_OFF_W'(unit_raw);
+      b_hdr_off_r <= a_hdr_off;
+      b_size_r <= a_size_r;
+      b_word_r <= word_nxt;
+    end
+  end
+
+  // Commit: write queue, header, error flag and events
+  assign commit = b_valid_r && (phase_r == PH_COMMIT);
+  assign overrun = b_full_half_r && wr_wait;
+  assign room_half = (req_free != '0);
+  assign room_final = (req_free >= 5'd2) && hdr_free;
+  assign push_half = commit && b_half_push_r && (b_final_r ? room_final : room_half);
+  assign push_final = commit && b_final_r && room_final;
+  assign lost_half = commit && b_half_push_r && !b_final_r && !room_half;
+  assign lost_final = commit && b_final_r && !room_final;
+  assign err_set_tok = b_bad_r || overrun || lost_half || lost_final;
+  assign err_now = (!b_reserve_r && err_r[tok_r.ch]) || err_set_tok;
+
+  always_comb begin
+    hdr                           = '0;
+    hdr.flags[HDR_FLAG_SPILL_ERR] = err_now;
+    hdr.ch                        = 8'(tok_r.ch);
+    hdr.seq                       = tok_r.rec.common.seq;
+    hdr.num_syms                  = 16'(syms_r);
+    hdr.k                         = 16'(prof_r.k);
+    hdr.d                         = prof_r.d;
+    hdr.p                         = 8'(prof_r.p);
+    hdr.lead_len                  = 8'(prof_r.lead_len);
+    hdr.iter_state[3:0]           = prof_r.iter_limit;
+    hdr.iter_state[5]             = prof_r.lead_pat[5'(prof_r.lead_len-6'd1)];
+    hdr.iter_state[4]             = prof_r.lead_pat[5'(prof_r.lead_len-6'd2)];
+    hdr.gen0                      = 8'(prof_r.gen0);
+    hdr.gen1                      = 8'(prof_r.gen1);
+    hdr.f1                        = 16'(prof_r.f1);
+    hdr.f2                        = 16'(prof_r.f2);
+    hdr.pilot_pat                 = prof_r.pilot_pat;
+    hdr.snr                       = tok_r.snr_est;
+    hdr.isi_w                     = tok_r.isi_w;
+    hdr.llr_scale                 = tok_r.llr_scale;
+    hdr.freq                      = tok_r.freq_est;
+    hdr.timing                    = tok_r.timing_est;
+  end
+
+  assign hdr_buf.body = hdr[HDR_BODY_W-1:0];
+  assign hdr_buf.size = b_size_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_req_r <= 1'b0;
+    end else begin
+      hdr_req_r <= push_final;
+    end
+  end
+
+  // Queue the half at commit and the header one cycle later
+  always_comb begin
+    req_valid   = push_half || hdr_req_r;
+    req.ch      = tok_r.ch;
+    req.is_hdr  = hdr_req_r;
+    req.aborted = 1'b0;
+    req.pos     = hdr_req_r ? b_hdr_off_r : b_unit_r;
+    req.sub     = hdr_req_r ? 1'b0 : tok_r.sym_idx[4];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r          <= '0;
+      tokjob_valid_r <= 1'b0;
+      tokjob_r       <= '0;
+    end else begin
+      if (commit && b_reserve_r) begin
+        err_r[tok_r.ch] <= err_set_tok;
+      end else if (commit && err_set_tok) begin
+        err_r[tok_r.ch] <= 1'b1;
+      end
+      if (b_err_valid) begin
+        err_r[b_err_ch] <= 1'b1;
+      end
+      if (lost_final) begin
+        tokjob_valid_r   <= 1'b1;
+        tokjob_r.ch      <= tok_r.ch;
+        tokjob_r.hdr_off <= b_hdr_off_r;
+        tokjob_r.size    <= b_size_r;
+        tokjob_r.err     <= 1'b1;
+        tokjob_r.aborted <= 1'b0;
+      end else if (job_state_r == JOB_IDLE) begin
+        tokjob_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_abort_valid = commit && b_reset_r;
+  assign o_abort_ch = tok_r.ch;
+  assign o_evt_ring_full = commit && b_ring_full_r;
+  assign abort_now = o_abort_valid;
+
+  // ---------------------------------------------------------------------------
+  // Staging buffer
+  // ---------------------------------------------------------------------------
+
+  // Start a half with zeros so that the last half is padded
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_put_r <= 1'b0;
+    end else begin
+      stage_put_r <= commit && b_put_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      stage_pos_r  <= tok_r.sym_idx[3:0];
+      stage_llr_r  <= tok_r.llr;
+      stage_addr_r <= {tok_r.ch, tok_r.sym_idx[4]};
+    end
+  end
+
+  always_comb begin
+    stage_wdata = (stage_pos_r == '0) ? '0 : stage_rdata;
+    stage_wdata[int'(stage_pos_r)*LLR_W+:LLR_W] = stage_llr_r;
+    stage_en = 1'b0;
+    stage_we = 1'b0;
+    stage_addr = eng_stage_addr;
+    if (commit && b_put_r) begin
+      stage_en   = 1'b1;
+      stage_addr = {tok_r.ch, tok_r.sym_idx[4]};
+    end else if (stage_put_r) begin
+      stage_en   = 1'b1;
+      stage_we   = 1'b1;
+      stage_addr = stage_addr_r;
+    end else if (eng_stage_rd) begin
+      stage_en = 1'b1;
+    end
+  end
+
+  fol_ram_sp #(
+      .DEPTH(STAGE_WORDS),
+      .WIDTH(STAGE_W)
+  ) u_stage_ram (
+      .i_clk  (i_clk),
+      .i_en   (stage_en),
+      .i_we   (stage_we),
+      .i_addr (stage_addr),
+      .i_wdata(stage_wdata),
+      .o_rdata(stage_rdata)
+  );
+
+  fol_spill_wr u_wr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ring_page  (i_cfg.ring_base[AXI_ADDR_W-1:12]),
+      .i_ring_size  (i_cfg.ring_size),
+      .i_quiesce    (i_quiesce),
+      .i_req_valid  (req_valid),
+      .i_req        (req),
+      .i_hdr_valid  (push_final),
+      .i_hdr        (hdr_buf),
+      .o_req_free   (req_free),
+      .o_hdr_free   (hdr_free),
+      .i_busy_ch    (tok_r.ch),
+      .o_busy       (wr_busy),
+      .i_wait_ch    (tok_r.ch),
+      .i_wait_sub   (!tok_r.sym_idx[4]),
+      .o_wait       (wr_wait),
+      .i_abort_valid(abort_now),
+      .i_abort_ch   (tok_r.ch),
+      .i_stage_ok   (phase_r != PH_COMMIT && phase_r != PH_HDR && !stage_put_r),
+      .o_stage_rd   (eng_stage_rd),
+      .o_stage_addr (eng_stage_addr),
+      .i_stage_data (stage_rdata),
+      .o_aw_valid   (o_aw_valid),
+      .i_aw_ready   (i_aw_ready),
+      .o_aw         (o_aw),
+      .o_w_valid    (o_w_valid),
+      .i_w_ready    (i_w_ready),
+      .o_w          (o_w),
+      .i_b_valid    (i_b_valid),
+      .o_b_ready    (o_b_ready),
+      .i_b_err      (i_b_resp[1]),
+      .o_err_valid  (b_err_valid),
+      .o_err_ch     (b_err_ch),
+      .o_done_valid (done_valid),
+      .i_done_ready (done_ready),
+      .o_done       (done),
+      .o_done_err   (done_err),
+      .o_idle       (o_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Job placement
+  // ---------------------------------------------------------------------------
+
+  assign done_ready = (job_state_r == JOB_IDLE) && !tokjob_valid_r;
+  assign job_direct = (job_state_r == JOB_OFFER) && (occupied_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_state_r <= JOB_IDLE;
+      job_r       <= '0;
+    end else begin
+      if (abort_now && job_r.ch == o_abort_ch) begin
+        job_r.aborted <= 1'b1;
+      end
+      case (job_state_r)
+        JOB_IDLE: begin
+          if (tokjob_valid_r) begin
+            job_r       <= tokjob_r;
+            job_state_r <= JOB_OFFER;
+          end else if (done_valid) begin
+            job_r.ch      <= done.ch;
+            job_r.hdr_off <= done.hdr_off;
+            job_r.size    <= done.size;
+            job_r.err     <= err_r[done.ch] || done_err;
+            job_r.aborted <= done.aborted || (abort_now && done.ch == o_abort_ch);
+            job_state_r   <= JOB_OFFER;
+          end
+        end
+        JOB_OFFER: begin
+          if (job_direct && i_job_ready) begin
+            job_state_r <= JOB_IDLE;
+          end else begin
+            job_state_r <= JOB_OP;
+          end
+        end
+        JOB_OP: begin
+          if (op_start) begin
+            job_state_r <= JOB_WAIT;
+          end
+        end
+        JOB_WAIT: begin
+          if (op_step_r == 2'd2) begin
+            job_state_r <= JOB_IDLE;
+          end
+        end
+        default: job_state_r <= JOB_IDLE;
+      endcase
+    end
+  end
+
+  // Count placements
+  always_comb begin
+    o_evt_job_created = 1'b0;
+    o_evt_pend_drop   = 1'b0;
+    o_evt_spill_err   = 1'b0;
+    if (job_state_r == JOB_OFFER) begin
+      o_evt_spill_err = job_r.err;
+      if ((job_direct && i_job_ready) || !occupied_r[job_r.ch]) begin
+        o_evt_job_created = 1'b1;
+      end else begin
+        o_evt_pend_drop = 1'b1;
+      end
+    end
+  end
+
+  // Admit pending slots round-robin after the last one admitted
+  always_comb begin
+    logic [NUM_CH-1:0] upper;
+    adm_pick = '0;
+    for (int i = NUM_CH - 1; i >= 0; i--) begin
+      upper[i] = occupied_r[i] && (CH_W'(i) > adm_rr_r);
+    end
+    for (int i = NUM_CH - 1; i >= 0; i--) begin
+      if (occupied_r[i]) begin
+        adm_pick = CH_W'(i);
+      end
+    end
+    for (int i = NUM_CH - 1; i >= 0; i--) begin
+      if (upper[i]) begin
+        adm_pick = CH_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_state_r <= ADM_IDLE;
+      adm_r       <= '0;
+      adm_rr_r    <= CH_W'(NUM_CH - 1);
+      occupied_r  <= '0;
+    end else begin
+      if (abort_now && adm_r.ch == o_abort_ch) begin
+        adm_r.aborted <= 1'b1;
+      end
+      if (job_state_r == JOB_OFFER && !(job_direct && i_job_ready) && !occupied_r[job_r.ch]) begin
+        occupied_r[job_r.ch] <= 1'b1;
+      end
+      case (adm_state_r)
+        ADM_IDLE: begin
+          if (occupied_r != '0 && job_state_r != JOB_OP && job_state_r != JOB_WAIT) begin
+            adm_r.ch    <= adm_pick;
+            adm_state_r <= ADM_OP;
+          end
+        end
+        ADM_OP: begin
+          if (op_start) begin
+            adm_state_r <= ADM_WAIT;
+          end
+        end
+        ADM_WAIT: begin
+          if (op_step_r == 2'd1) begin
+            adm_r.hdr_off <= ring_rd.pend_off;
+            adm_r.size    <= ring_rd.pend_size;
+            adm_r.err     <= ring_rd.pend_err;
+            adm_r.aborted <= ring_rd.pend_aborted || (abort_now && adm_r.ch == o_abort_ch);
+            adm_state_r   <= ADM_OFFER;
+          end
+        end
+        ADM_OFFER: begin
+          if (i_job_ready) begin
+            occupied_r[adm_r.ch] <= 1'b0;
+            adm_rr_r             <= adm_r.ch;
+            adm_state_r          <= ADM_IDLE;
+          end
+        end
+        default: adm_state_r <= ADM_IDLE;
+      endcase
+    end
+  end
+
+  // Offer an admitted slot, or a new entry when no slot is occupied
+  always_comb begin
+    o_job_valid = 1'b0;
+    o_job       = job_r;
+    if (adm_state_r == ADM_OFFER) begin
+      o_job_valid = 1'b1;
+      o_job       = adm_r;
+    end else if (job_direct) begin
+      o_job_valid = 1'b1;
+    end
+    if (abort_now && o_job.ch == o_abort_ch) begin
+      o_job.aborted = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring-space returns and ring-state RAM port
+  // ---------------------------------------------------------------------------
+
+  assign o_free_ready = init_r && !free_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r <= 1'b0;
+      free_r       <= '0;
+    end else begin
+      if (i_free_valid && o_free_ready) begin
+        free_valid_r <= 1'b1;
+        free_r       <= i_free;
+      end else if (op_start && op_kind == OP_FREE) begin
+        free_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Pick the next access: job placement, then returns, then admission
+  assign op_window = init_r && (phase_r <= PH_OP_LAST || phase_r == PHASE_LAST);
+
+  always_comb begin
+    op_start = 1'b0;
+    op_kind  = OP_FREE;
+    op_ch    = free_r.ch;
+    if (op_window && op_step_r == '0) begin
+      if (job_state_r == JOB_OP) begin
+        op_start = 1'b1;
+        op_kind  = job_pend_r ? OP_PEND : OP_REWIND;
+        op_ch    = job_r.ch;
+      end else if (free_valid_r) begin
+        op_start = 1'b1;
+        op_kind  = OP_FREE;
+        op_ch    = free_r.ch;
+      end else if (adm_state_r == ADM_OP) begin
+        op_start = 1'b1;
+        op_kind  = OP_ADMIT;
+        op_ch    = adm_r.ch;
+      end
+    end
+  end
+
+  // Remember whether the job went to its pending slot or is dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_pend_r <= 1'b0;
+    end else if (job_state_r == JOB_OFFER) begin
+      job_pend_r <= !occupied_r[job_r.ch];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_step_r <= '0;
+      op_kind_r <= OP_FREE;
+      op_ch_r   <= '0;
+      op_size_r <= '0;
+    end else begin
+      if (op_start) begin
+        op_step_r <= 2'd1;
+        op_kind_r <= op_kind;
+        op_ch_r   <= op_ch;
+        op_size_r <= (op_kind == OP_FREE) ? free_r.size : job_r.size;
+      end else if (op_step_r == 2'd1) begin
+        op_step_r <= 2'd2;
+      end else if (op_step_r == 2'd2) begin
+        op_step_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_step_r == 2'd1) begin
+      op_rd_r <= ring_rd;
+    end
+  end
+
+  assign op_back_raw = {1'b0, op_rd_r.wr_pos} - (RING_OFF_W + 1)'(op_size_r);
+
+  always_comb begin
+    op_word = op_rd_r;
+    case (op_kind_r)
+      OP_PEND: begin
+        op_word.pend_off     = job_r.hdr_off;
+        op_word.pend_size    = job_r.size;
+        op_word.pend_err     = job_r.err;
+        op_word.pend_aborted = job_r.aborted;
+      end
+      OP_REWIND: begin
+        op_word.wr_pos = op_back_raw[RING_OFF_W] ?
+            RING_OFF_W'(op_back_raw + {1'b0, ring_units}) : RING_OFF_W'(op_back_raw);
+        op_word.used = op_rd_r.used - RING_OFF_W'(op_size_r);
+      end
+      OP_FREE: begin
+        op_word.used = op_rd_r.used - RING_OFF_W'(op_size_r);
+      end
+      default: ;
+    endcase
+  end
+
+  // Share the port: sweep, token read and write, other accesses
+  always_comb begin
+    ring_en    = 1'b0;
+    ring_we    = 1'b0;
+    ring_addr  = tok_r.ch;
+    ring_wdata = op_word;
+    if (!init_r) begin
+      ring_en    = 1'b1;
+      ring_we    = 1'b1;
+      ring_addr  = sweep_r[CH_W-1:0];
+      ring_wdata = '0;
+    end else if (tok_r.valid && phase_r == PH_READ) begin
+      ring_en = 1'b1;
+    end else if (commit) begin
+      ring_en    = 1'b1;
+      ring_we    = 1'b1;
+      ring_wdata = b_word_r;
+    end else if (op_start) begin
+      ring_en   = 1'b1;
+      ring_addr = op_ch;
+    end else if (op_step_r == 2'd2 && op_kind_r != OP_ADMIT) begin
+      ring_en   = 1'b1;
+      ring_we   = 1'b1;
+      ring_addr = op_ch_r;
+    end
+  end
+
+  assign ring_rd = ring_state_t'(ring_rdata);
+
+  fol_ram_sp #(
+      .DEPTH(NUM_CH),
+      .WIDTH(RING_W)
+  ) u_ring_ram (
+      .i_clk  (i_clk),
+      .i_en   (ring_en),
+      .i_we   (ring_we),
+      .i_addr (ring_addr),
+      .i_wdata(ring_wdata),
+      .o_rdata(ring_rdata)
+  );
+
+`ifndef SYNTHESIS
+  a_no_negative_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   op_step_r == 2'd2 && (op_kind_r == OP_FREE || op_kind_r == OP_REWIND)
+                   |-> op_rd_r.used >= RING_OFF_W'(op_size_r))
+  else $error("fol_spill: ring %0d occupancy would go negative", op_ch_r);
+
+  a_no_negative_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   phase_r == PH_NEXT && tok_r.valid && tok_r.is_reset && a_active_r
+                   |-> rs_r.used >= RING_OFF_W'(rs_r.cur_size))
+  else $error("fol_spill: ring %0d occupancy would go negative", tok_r.ch);
+
+  a_used_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> b_word_r.used <= ring_units)
+  else $error("fol_spill: ring %0d occupancy above the ring size", tok_r.ch);
+
+  a_half_in_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_half |-> b_unit_r < ring_units)
+  else $error("fol_spill: half outside ring %0d", tok_r.ch);
+
+  a_no_verify_while_storing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   phase_r == PH_CALC && tok_r.valid && tok_r.verify_pass |-> rs_r.cur_size == '0)
+  else $error("fol_spill: verify_pass for channel %0d while a burst is stored", tok_r.ch);
+
+  a_tokjob_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_final |-> !tokjob_valid_r)
+  else $error("fol_spill: lost-final job overwritten");
+
+  a_op_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   op_start |-> !(tok_r.valid && phase_r >= PH_OP_LAST + 1'b1 && phase_r <= PH_COMMIT))
+  else $error("fol_spill: ring-state access overlaps the token window");
+
+  a_done_is_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> done.is_hdr)
+  else $error("fol_spill: job made by a response that is not a header's");
+
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   adm_state_r == ADM_OFFER && !i_job_ready |=> o_job_valid
+                   && o_job.ch == $past(
+      o_job.ch
+  ) && o_job.hdr_off == $past(
+      o_job.hdr_off
+  ))
+  else $error("fol_spill: pending entry changed while offered");
+`endif
 
 endmodule

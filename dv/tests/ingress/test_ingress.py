@@ -1,0 +1,384 @@
+"""fol_ingress unit tests against a cycle model of the intake and slot rules."""
+
+import random
+from collections import deque
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from common import runner
+from tests.ingress.fol_types import CFG, COMMON, NUM_CH, REC, TOK, cfg_word
+
+FIFO_DEPTH = 16
+SLOT = 20
+SWEEP = 128
+
+
+class IngressModel:
+    """Intake FIFO, slot schedule, reset requests and write-back, per cycle."""
+
+    def __init__(self):
+        self.cycle = 0
+        self.init_done = False
+        self.phase = 0
+        self.fifo = deque()
+        self.pending = 0
+        self.inflight = 0
+        self.cand = 0
+        self.rr = NUM_CH - 1
+        self.tok = None
+        self.records = [0] * NUM_CH
+        self.overflow = None
+        self.hold_rel = None
+
+    def outputs(self, quiesce):
+        slot = self.init_done and self.phase == SLOT - 1
+        return {
+            "tready": int(self.init_done and not quiesce),
+            "init_done": int(self.init_done),
+            "slot": int(slot),
+            "tok": self.token() if slot else None,
+            "overflow": self.overflow,
+            "hold_rel": self.hold_rel,
+        }
+
+    def token(self):
+        if self.tok is None:
+            return {"valid": 0}
+        kind, ch, re, im = self.tok
+        stored = self.records[ch]
+        common = COMMON.unpack(REC.get(stored, "common"))
+        return {
+            "valid": 1,
+            "is_reset": int(kind == "reset"),
+            "ch": ch,
+            "re": re if kind == "sample" else 0,
+            "im": im if kind == "sample" else 0,
+            "rec": stored if kind == "sample" else 0,
+            "hold_in": common["hold"],
+            "hold_in_prof": common["prof_idx"],
+            "hold_in_copy": common["prof_copy"],
+        }
+
+    def rr_pick(self):
+        order = list(range(self.rr + 1, NUM_CH)) + list(range(0, self.rr + 1))
+        for ch in order:
+            if (self.cand >> ch) & 1:
+                return ch
+        return None
+
+    def step(self, cfg, transfer, ch_reset, wb):
+        """Advance one clock edge. transfer is (ch, re, im) or None."""
+        slot = self.init_done and self.phase == SLOT - 1
+        full = len(self.fifo) >= FIFO_DEPTH
+        self.overflow = None
+        accept = None
+        if transfer is not None and cfg["enable"] and (cfg["ch_enable"] >> transfer[0]) & 1:
+            if full:
+                self.overflow = transfer[0]
+            else:
+                accept = transfer
+        picked = None
+        if self.init_done and self.phase == 1:
+            head = self.fifo[0] if self.fifo else None
+            if head is not None and not (self.inflight >> head[0]) & 1 and not (self.cand >> head[0]) & 1:
+                self.fifo.popleft()
+                self.tok = ("sample",) + tuple(head)
+                picked = head[0]
+            else:
+                ch = self.rr_pick()
+                if ch is not None:
+                    self.tok = ("reset", ch, 0, 0)
+                    self.pending &= ~(1 << ch)
+                    self.rr = ch
+                    picked = ch
+                else:
+                    self.tok = None
+        if accept is not None:
+            self.fifo.append(accept)
+        new_cand = self.cand
+        if self.init_done and self.phase == 0:
+            new_cand = self.pending & ~self.inflight
+        self.cand = new_cand
+        if picked is not None:
+            self.inflight |= 1 << picked
+        self.hold_rel = None
+        if slot and wb["valid"]:
+            rec = 0 if wb["is_reset"] else wb["rec"]
+            self.records[wb["ch"]] = rec
+            self.inflight &= ~(1 << wb["ch"])
+            if wb["hold_in"] and not COMMON.get(REC.get(rec, "common"), "hold"):
+                self.hold_rel = (wb["hold_in_prof"], wb["hold_in_copy"])
+        self.pending |= ch_reset
+        if not self.init_done:
+            self.cycle += 1
+            if self.cycle == SWEEP:
+                self.init_done = True
+        else:
+            self.phase = 0 if self.phase == SLOT - 1 else self.phase + 1
+
+
+def downstream(tok, rng_seed):
+    """What the rest of the pipeline hands back for a token: a new record."""
+    if not tok["valid"] or tok["is_reset"]:
+        return dict(tok)
+    rng = random.Random(rng_seed)
+    common = COMMON.unpack(REC.get(tok["rec"], "common"))
+    common["seq"] = (common["seq"] + 1) & 0xFFFF
+    # Take a profile copy now and then and give it back later
+    if not common["hold"] and rng.random() < 0.3:
+        common["hold"] = 1
+        common["prof_idx"] = rng.randrange(8)
+        common["prof_copy"] = rng.randrange(2)
+    elif common["hold"] and rng.random() < 0.4:
+        common["hold"] = 0
+    view = rng.getrandbits(REC.offsets["view"][1])
+    back = dict(tok)
+    back["rec"] = REC.pack(common=COMMON.pack(**common), view=view)
+    return back
+
+
+class Bench:
+    def __init__(self, dut, fe_stages, seed):
+        self.dut = dut
+        self.fe_stages = fe_stages
+        self.rng = random.Random(seed)
+        self.cfg = {"enable": 1, "quiesce": 0, "ch_enable": (1 << NUM_CH) - 1}
+        self.model = IngressModel()
+        self.issued = deque([{"valid": 0}] * (fe_stages - 1))
+        self.wb = {"valid": 0}
+        self.stats = {"tokens": 0, "samples": 0, "resets": 0, "overflows": 0, "hold_rel": 0,
+                      "drops_disabled": 0}
+        self.slot_count = 0
+
+    def drive_cfg(self):
+        self.dut.i_cfg.value = cfg_word(enable=self.cfg["enable"], quiesce=self.cfg["quiesce"],
+                                        ch_enable=self.cfg["ch_enable"])
+
+    def drive_wb(self):
+        tok = self.wb
+        if tok["valid"]:
+            word = TOK.pack(valid=1, is_reset=tok["is_reset"], ch=tok["ch"], rec=tok["rec"],
+                            hold_in=tok["hold_in"], hold_in_prof=tok["hold_in_prof"],
+                            hold_in_copy=tok["hold_in_copy"],
+                            # Fields the unit must ignore
+                            snr_est=0x1234, llr=5)
+        else:
+            word = 0
+        self.dut.i_wb_tok.value = word
+
+    async def reset(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_s_axis_tvalid.value = 0
+        dut.i_s_axis_tdata.value = 0
+        dut.i_s_axis_tuser.value = 0
+        dut.i_ch_reset.value = 0
+        self.drive_cfg()
+        self.wb = {"valid": 0}
+        self.drive_wb()
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            assert int(dut.o_s_axis_tready.value) == 0, "TREADY high in reset"
+            assert int(dut.o_slot.value) == 0, "o_slot high in reset"
+        await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        self.model = IngressModel()
+        self.issued = deque([{"valid": 0}] * (self.fe_stages - 1))
+
+    async def run(self, cycles, traffic):
+        """Run cycles; traffic(cycle) returns (transfer, ch_reset) for that cycle."""
+        dut = self.dut
+        for cycle in range(cycles):
+            transfer, ch_reset = traffic(cycle)
+            if transfer is not None:
+                ch, re, im = transfer
+                dut.i_s_axis_tvalid.value = 1
+                junk = self.rng.getrandbits(4)
+                dut.i_s_axis_tdata.value = (junk << 28) | ((im & 0xFFF) << 16) | (junk << 12) | (re & 0xFFF)
+                dut.i_s_axis_tuser.value = ch
+            else:
+                dut.i_s_axis_tvalid.value = 0
+            dut.i_ch_reset.value = ch_reset
+            self.drive_cfg()
+            await ReadOnly()
+            want = self.model.outputs(self.cfg["quiesce"])
+            got_tready = int(dut.o_s_axis_tready.value)
+            assert got_tready == want["tready"], f"cycle {cycle}: TREADY {got_tready}, expected {want['tready']}"
+            assert int(dut.o_init_done.value) == want["init_done"], f"cycle {cycle}: o_init_done"
+            assert int(dut.o_slot.value) == want["slot"], f"cycle {cycle}: o_slot {int(dut.o_slot.value)}"
+            self.check_events(cycle, want)
+            if want["slot"]:
+                self.check_token(cycle, want["tok"])
+            accepted = transfer if (transfer is not None and got_tready) else None
+            if accepted is not None and not (self.cfg["enable"] and (self.cfg["ch_enable"] >> accepted[0]) & 1):
+                self.stats["drops_disabled"] += 1
+            wb = self.wb
+            self.model.step(self.cfg, accepted, ch_reset, wb)
+            await RisingEdge(dut.i_clk)
+            if want["slot"]:
+                self.slot_count += 1
+                self.issued.append(want["tok"])
+                back = self.issued.popleft()
+                self.wb = downstream(back, (self.slot_count << 8) ^ 0x5A5A) if back["valid"] else {"valid": 0}
+                self.drive_wb()
+
+    def check_events(self, cycle, want):
+        dut = self.dut
+        got = int(dut.o_evt_overflow.value)
+        if want["overflow"] is None:
+            assert got == 0, f"cycle {cycle}: unexpected overflow"
+        else:
+            assert got == 1, f"cycle {cycle}: missing overflow for channel {want['overflow']}"
+            assert int(dut.o_evt_overflow_ch.value) == want["overflow"], f"cycle {cycle}: overflow channel"
+            self.stats["overflows"] += 1
+        got = int(dut.o_hold_rel_valid.value)
+        if want["hold_rel"] is None:
+            assert got == 0, f"cycle {cycle}: unexpected hold release"
+        else:
+            assert got == 1, f"cycle {cycle}: missing hold release"
+            assert (int(dut.o_hold_rel_prof.value), int(dut.o_hold_rel_copy.value)) == want["hold_rel"], \
+                f"cycle {cycle}: hold release profile and copy"
+            self.stats["hold_rel"] += 1
+
+    def check_token(self, cycle, want):
+        got = TOK.unpack(self.dut.o_tok.value)
+        if not want["valid"]:
+            assert got["valid"] == 0, f"cycle {cycle}: token in a slot that should be empty: ch {got['ch']}"
+            for name, value in got.items():
+                assert value == 0, f"cycle {cycle}: empty token field {name} = {value:#x}"
+            return
+        for name, value in got.items():
+            expected = want.get(name, 0)
+            assert value == (expected & ((1 << TOK.offsets[name][1]) - 1)), \
+                f"cycle {cycle}: token field {name} = {value:#x}, expected {expected:#x} (ch {want['ch']})"
+        self.stats["tokens"] += 1
+        self.stats["resets" if want["is_reset"] else "samples"] += 1
+
+
+async def start(dut, seed, max_cycles):
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+    cocotb.start_soon(watchdog(dut, max_cycles))
+    fe_stages = int(dut.FE_STAGES.value)
+    bench = Bench(dut, fe_stages, seed)
+    await bench.reset()
+    return bench
+
+
+async def watchdog(dut, max_cycles):
+    for _ in range(max_cycles):
+        await RisingEdge(dut.i_clk)
+    raise AssertionError(f"watchdog: test still running after {max_cycles} cycles")
+
+
+def sample_of(rng, ch):
+    return (ch, rng.randrange(-2048, 2048), rng.randrange(-2048, 2048))
+
+
+@cocotb.test()
+async def init_sweep_and_cadence(dut):
+    """TREADY, o_init_done and o_slot timing after reset, and after a reset in mid-traffic."""
+    bench = await start(dut, 11, 20000)
+    rng = random.Random(3)
+
+    def traffic(cycle):
+        # A sample on the first cycle TREADY can be high
+        if cycle == SWEEP or (cycle > SWEEP and rng.random() < 0.04):
+            return sample_of(rng, rng.randrange(NUM_CH)), 0
+        return None, 0
+
+    await bench.run(SWEEP + 40 * SLOT, traffic)
+    dut._log.info("first run: %s", bench.stats)
+    assert bench.stats["samples"] > 20
+    # Reset in mid-traffic: every record must come back idle
+    await bench.reset()
+
+    def traffic2(cycle):
+        if cycle >= SWEEP and rng.random() < 0.05:
+            return sample_of(rng, rng.randrange(NUM_CH)), 0
+        return None, 0
+
+    await bench.run(SWEEP + 60 * SLOT, traffic2)
+    dut._log.info("after reset: %s", bench.stats)
+
+
+@cocotb.test()
+async def traffic_overflow_and_disable(dut):
+    """Random load with overflow, disabled channels, quiesce and hold-back."""
+    bench = await start(dut, 12, 40000)
+    rng = random.Random(5)
+    hot = [3, 4, 77]
+
+    def traffic(cycle):
+        if cycle == SWEEP + 2000:
+            bench.cfg["ch_enable"] &= ~(1 << 4)
+        if cycle == SWEEP + 3000:
+            bench.cfg["enable"] = 0
+        if cycle == SWEEP + 3300:
+            bench.cfg["enable"] = 1
+        if cycle == SWEEP + 4000:
+            bench.cfg["quiesce"] = 1
+        if cycle == SWEEP + 4400:
+            bench.cfg["quiesce"] = 0
+        if cycle < SWEEP:
+            return None, 0
+        # Bursts well above the slot rate on a few channels
+        if (cycle // 500) % 2 == 0:
+            if rng.random() < 0.3:
+                return sample_of(rng, rng.choice(hot)), 0
+        elif rng.random() < 0.04:
+            return sample_of(rng, rng.randrange(NUM_CH)), 0
+        return None, 0
+
+    await bench.run(SWEEP + 6000, traffic)
+    dut._log.info("stats: %s", bench.stats)
+    assert bench.stats["overflows"] > 10, "no overflow reached"
+    assert bench.stats["drops_disabled"] > 5, "no disabled-channel drop reached"
+    assert bench.stats["hold_rel"] > 0, "no hold release seen"
+
+
+@cocotb.test()
+async def reset_tokens(dut):
+    """Resets of silent channels in empty slots, and resets that go ahead of waiting samples."""
+    bench = await start(dut, 13, 40000)
+    rng = random.Random(9)
+
+    def traffic(cycle):
+        ch_reset = 0
+        transfer = None
+        if cycle < SWEEP:
+            return None, 0
+        # Silent channels, several at once, on every cycle of the slot
+        if cycle % 97 == 0:
+            for _ in range(rng.randrange(1, 5)):
+                ch_reset |= 1 << rng.randrange(NUM_CH)
+        # Resets of a busy channel while its samples wait
+        if rng.random() < 0.015:
+            transfer = sample_of(rng, rng.choice([10, 11]))
+        elif rng.random() < 0.02:
+            transfer = sample_of(rng, rng.randrange(NUM_CH))
+        if rng.random() < 0.003:
+            ch_reset |= 1 << rng.choice([10, 11])
+        return transfer, ch_reset
+
+    await bench.run(SWEEP + 8000, traffic)
+    dut._log.info("stats: %s", bench.stats)
+    assert bench.stats["resets"] > 50, "too few reset tokens"
+    assert bench.stats["samples"] > 100, "too few sample tokens"
+
+
+@pytest.mark.parametrize("fe_stages", [5, 4])
+def test_ingress(fe_stages):
+    root = runner.ROOT / "rtl"
+    runner.run(
+        toplevel="fol_ingress",
+        sources=[root / "fol_pkg.sv", root / "fol_ram_sp.sv", root / "fol_fifo.sv", root / "fol_ingress.sv"],
+        test_module="test_ingress",
+        test_dir=Path(__file__).parent,
+        build_name=f"ingress/fe{fe_stages}",
+        parameters={"FE_STAGES": fe_stages},
+    )

@@ -1,0 +1,53 @@
+// Spill types
+
+package fol_spill_pkg;
+
+  import fol_pkg::*;
+
+  localparam int HALF_SYMS = 16;
+  localparam int STAGE_SYMS = 2 * HALF_SYMS;
+  localparam int STAGE_W = HALF_SYMS * LLR_W;
+  localparam int STAGE_WORDS = NUM_CH * 2;
+  localparam int STAGE_ADDR_W = CH_W + 1;
+  localparam int REQ_DEPTH = 16;
+  localparam int HDR_DEPTH = 2;
+  localparam int TRK_DEPTH = 8;
+  localparam int HDR_BODY_W = 224;
+  localparam int RING_PAGE_UNITS_LOG2 = 7;
+
+  // Per-channel ring state, one RAM word
+  typedef struct packed {
+    logic [RING_OFF_W-1:0] wr_pos;
+    logic [RING_OFF_W-1:0] used;
+    logic [RSV_W-1:0]      cur_size;
+    logic [RING_OFF_W-1:0] pend_off;
+    logic [RSV_W-1:0]      pend_size;
+    logic                  pend_err;
+    logic                  pend_aborted;
+  } ring_state_t;
+
+  // Queued write: a half of symbols or a header
+  typedef struct packed {
+    logic [CH_W-1:0]       ch;
+    logic                  is_hdr;
+    logic                  aborted;
+    logic [RING_OFF_W-1:0] pos;
+    logic                  sub;
+  } wr_req_t;
+
+  // Header buffer entry
+  typedef struct packed {
+    logic [HDR_BODY_W-1:0] body;
+    logic [RSV_W-1:0]      size;
+  } hdr_buf_t;
+
+  // Write waiting for its response
+  typedef struct packed {
+    logic [CH_W-1:0]       ch;
+    logic                  is_hdr;
+    logic                  aborted;
+    logic [RING_OFF_W-1:0] hdr_off;
+    logic [RSV_W-1:0]      size;
+  } wr_trk_t;
+
+endpackage
