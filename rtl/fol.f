@@ -2,10 +2,14 @@ rtl/fol_pkg.sv
 rtl/fol_spill_pkg.sv
 rtl/fol_jobq_pkg.sv
 rtl/fol_ilv_pkg.sv
+rtl/fol_regs_pkg.sv
+rtl/fol_out_pkg.sv
 rtl/fol_ram_sp.sv
 rtl/fol_ram_1r1w.sv
 rtl/fol_fifo.sv
 rtl/fol_axi_wr_arb.sv
+rtl/fol_regs_prof.sv
+rtl/fol_regs_cnt.sv
 rtl/fol_regs.sv
 rtl/fol_ingress.sv
 rtl/fol_acq.sv

@@ -1,0 +1,289 @@
+/* Foligno-RX register map and memory records */
+
+#ifndef FOL_REGS_H
+#define FOL_REGS_H
+
+/* Identification */
+#define FOL_ID_VALUE 0x464F4C52u
+#define FOL_VERSION_MAJOR 1u
+#define FOL_VERSION_MINOR 0u
+
+/* Control block */
+#define FOL_REG_ID 0x000u
+#define FOL_REG_FEATURE 0x004u
+#define FOL_REG_CTRL 0x008u
+#define FOL_REG_STATUS 0x00Cu
+#define FOL_REG_COMMIT 0x010u
+#define FOL_REG_INT_STATUS 0x014u
+#define FOL_REG_INT_ENABLE 0x018u
+#define FOL_REG_OUT_ERR_IDX 0x01Cu
+
+/* Front-end settings */
+#define FOL_REG_PREAMBLE 0x040u
+#define FOL_REG_ACQ_THR 0x044u
+#define FOL_REG_NOISE_SHIFT 0x048u
+#define FOL_REG_LOOP_GAIN 0x04Cu
+#define FOL_REG_DOPPLER_RATE_MAX 0x050u
+#define FOL_REG_FADE_SHIFT 0x054u
+#define FOL_REG_FADE_SLOPE_MAX 0x058u
+#define FOL_REG_SNR_SHIFT 0x05Cu
+#define FOL_REG_LLR_SCALE_MAX 0x060u
+#define FOL_REG_MAXSTAR 0x064u
+
+/* Memory layout */
+#define FOL_REG_RING_BASE_LO 0x080u
+#define FOL_REG_RING_BASE_HI 0x084u
+#define FOL_REG_RING_SIZE 0x088u
+#define FOL_REG_PAYLOAD_BASE_LO 0x090u
+#define FOL_REG_PAYLOAD_BASE_HI 0x094u
+#define FOL_REG_STATUS_BASE_LO 0x098u
+#define FOL_REG_STATUS_BASE_HI 0x09Cu
+#define FOL_REG_COMP_BASE_LO 0x0A0u
+#define FOL_REG_COMP_BASE_HI 0x0A4u
+#define FOL_REG_COMP_LOG2 0x0A8u
+#define FOL_REG_COMP_HEAD 0x0ACu
+#define FOL_REG_COMP_TAIL 0x0B0u
+
+/* Register arrays: word n is at FOL_REG_x + n * FOL_x_STRIDE, n < FOL_x_COUNT */
+#define FOL_REG_CH_ENABLE 0x0C0u
+#define FOL_CH_ENABLE_COUNT 4u
+#define FOL_CH_ENABLE_STRIDE 4u
+#define FOL_REG_CH_RESET 0x0D0u
+#define FOL_CH_RESET_COUNT 4u
+#define FOL_CH_RESET_STRIDE 4u
+#define FOL_REG_CH_OVERFLOW 0x0E0u
+#define FOL_CH_OVERFLOW_COUNT 4u
+#define FOL_CH_OVERFLOW_STRIDE 4u
+#define FOL_REG_CH_PROFILE 0x100u
+#define FOL_CH_PROFILE_COUNT 16u
+#define FOL_CH_PROFILE_STRIDE 4u
+#define FOL_REG_PROF_HOLD 0x160u
+#define FOL_PROF_HOLD_COUNT 4u
+#define FOL_PROF_HOLD_STRIDE 4u
+#define FOL_REG_MF_COEF 0x180u
+#define FOL_MF_COEF_COUNT 16u
+#define FOL_MF_COEF_STRIDE 4u
+#define FOL_REG_ACQ_REF 0x200u
+#define FOL_ACQ_REF_COUNT 16u
+#define FOL_ACQ_REF_STRIDE 4u
+#define FOL_REG_CNT_EVT 0x300u
+#define FOL_CNT_EVT_COUNT 13u
+#define FOL_CNT_EVT_STRIDE 4u
+
+/* Profile blocks: the shadow, and copy c of profile p at block 2 * p + c */
+#define FOL_REG_PROF_SHADOW 0x140u
+#define FOL_REG_PROF_COPY 0x400u
+#define FOL_PROF_COPY_COUNT 16u
+#define FOL_PROF_COPY_STRIDE 0x20u
+#define FOL_PROF_COPY(p, c) (FOL_REG_PROF_COPY + FOL_PROF_COPY_STRIDE * (2u * (p) + (c)))
+
+/* Word offsets inside a profile block */
+#define FOL_PROF_K 0x00u
+#define FOL_PROF_FRAME 0x04u
+#define FOL_PROF_LEAD 0x08u
+#define FOL_PROF_PILOT 0x0Cu
+#define FOL_PROF_CODE 0x10u
+#define FOL_PROF_QPP 0x14u
+#define FOL_PROF_VERIFY 0x18u
+
+/* Wide counters, read the low word first */
+#define FOL_REG_CNT_BUSY_LO 0x340u
+#define FOL_REG_CNT_BUSY_HI 0x344u
+#define FOL_REG_CNT_ITER_BITS_LO 0x348u
+#define FOL_REG_CNT_ITER_BITS_HI 0x34Cu
+
+/* Event counters, index into FOL_REG_CNT_EVT */
+#define FOL_CNT_OVERFLOW 0u
+#define FOL_CNT_DETECT 1u
+#define FOL_CNT_FALSE_ALARM 2u
+#define FOL_CNT_RING_FULL 3u
+#define FOL_CNT_PEND_DROP 4u
+#define FOL_CNT_SPILL_ERR 5u
+#define FOL_CNT_JOB_CREATED 6u
+#define FOL_CNT_ABORTED 7u
+#define FOL_CNT_FETCH_ERR 8u
+#define FOL_CNT_JOB_DONE 9u
+#define FOL_CNT_OUT_ERR 10u
+#define FOL_CNT_EARLY_STOP 11u
+#define FOL_CNT_CRC_FAIL 12u
+
+/* Reset values */
+#define FOL_FEATURE_RESET 0x00010003u
+#define FOL_FEATURE_LEAN_RESET 0x00010000u
+#define FOL_CTRL_RESET 0x00000000u
+#define FOL_STATUS_RESET 0x00000000u
+#define FOL_INT_STATUS_RESET 0x00000000u
+#define FOL_INT_ENABLE_RESET 0x00000000u
+#define FOL_OUT_ERR_IDX_RESET 0x00000000u
+#define FOL_RING_SIZE_RESET 0x00000001u
+#define FOL_COMP_LOG2_RESET 0x00000001u
+#define FOL_COMP_HEAD_RESET 0x00000000u
+#define FOL_COMP_TAIL_RESET 0x00000000u
+#define FOL_TABLE_RESET 0x00000000u
+#define FOL_PROF_K_RESET 0x00000040u
+#define FOL_PROF_FRAME_RESET 0x00100420u
+#define FOL_PROF_LEAD_RESET 0x00000000u
+#define FOL_PROF_PILOT_RESET 0x00000000u
+#define FOL_PROF_CODE_RESET 0x00061D13u
+#define FOL_PROF_QPP_RESET 0x002A0065u
+#define FOL_PROF_VERIFY_RESET 0x00000000u
+
+/* FEATURE */
+#define FOL_FEATURE_FADE_EN (1u << 0)
+#define FOL_FEATURE_MAXSTAR_EN (1u << 1)
+#define FOL_FEATURE_MINOR_SHIFT 8u
+#define FOL_FEATURE_MINOR_MASK 0x0000FF00u
+#define FOL_FEATURE_MAJOR_SHIFT 16u
+#define FOL_FEATURE_MAJOR_MASK 0x00FF0000u
+
+/* CTRL */
+#define FOL_CTRL_ENABLE (1u << 0)
+#define FOL_CTRL_QUIESCE (1u << 1)
+
+/* STATUS */
+#define FOL_STATUS_IDLE (1u << 0)
+#define FOL_STATUS_INIT_DONE (1u << 1)
+#define FOL_STATUS_COMMIT_PENDING (1u << 4)
+#define FOL_STATUS_COMMIT_RESULT_SHIFT 5u
+#define FOL_STATUS_COMMIT_RESULT_MASK 0x00000060u
+#define FOL_STATUS_COMMIT_PROF_SHIFT 8u
+#define FOL_STATUS_COMMIT_PROF_MASK 0x00000700u
+
+/* Commit results in STATUS */
+#define FOL_COMMIT_NONE 0u
+#define FOL_COMMIT_DONE 1u
+#define FOL_COMMIT_BUSY 2u
+#define FOL_COMMIT_INVALID 3u
+
+/* COMMIT */
+#define FOL_COMMIT_PROF_MASK 0x00000007u
+
+/* INT_STATUS and INT_ENABLE */
+#define FOL_INT_JOB_DONE (1u << 0)
+#define FOL_INT_OVERFLOW (1u << 1)
+#define FOL_INT_RING_FULL (1u << 2)
+#define FOL_INT_PEND_DROP (1u << 3)
+#define FOL_INT_SPILL_ERR (1u << 4)
+#define FOL_INT_OUT_ERR (1u << 5)
+#define FOL_INT_FETCH_ERR (1u << 6)
+#define FOL_INT_COMMIT (1u << 7)
+#define FOL_INT_JOB_ABORTED (1u << 8)
+#define FOL_INT_ALL 0x000001FFu
+
+/* Front-end fields */
+#define FOL_ACQ_THR_MASK 0x0000FFFFu
+#define FOL_NOISE_SHIFT_MASK 0x0000000Fu
+#define FOL_LOOP_GAIN_CARRIER_KP_SHIFT 0u
+#define FOL_LOOP_GAIN_CARRIER_KI_SHIFT 4u
+#define FOL_LOOP_GAIN_CARRIER_KR_SHIFT 8u
+#define FOL_LOOP_GAIN_TIMING_KP_SHIFT 16u
+#define FOL_LOOP_GAIN_TIMING_KI_SHIFT 20u
+#define FOL_LOOP_GAIN_FIELD_MASK 0xFu
+#define FOL_DOPPLER_RATE_MAX_MASK 0x0000FFFFu
+#define FOL_FADE_SHIFT_MASK 0x0000000Fu
+#define FOL_FADE_SLOPE_MAX_MASK 0x0000FFFFu
+#define FOL_SNR_SHIFT_MASK 0x0000000Fu
+#define FOL_LLR_SCALE_MAX_MASK 0x000000FFu
+#define FOL_MAXSTAR_SHIFT(i) (4u * (i))
+#define FOL_MAXSTAR_FIELD_MASK 0xFu
+#define FOL_MF_COEF_MASK 0x00000FFFu
+#define FOL_ACQ_REF_I_SHIFT(s) (8u * ((s) % 4u))
+#define FOL_ACQ_REF_Q_SHIFT(s) (8u * ((s) % 4u) + 4u)
+
+/* Memory layout fields */
+#define FOL_RING_BASE_LO_MASK 0xFFFFF000u
+#define FOL_PAYLOAD_BASE_LO_MASK 0xFFFFFF80u
+#define FOL_STATUS_BASE_LO_MASK 0xFFFFFFE0u
+#define FOL_COMP_BASE_LO_MASK 0xFFFFFFF8u
+#define FOL_BASE_HI_MASK 0x000000FFu
+#define FOL_RING_SIZE_MIN 1u
+#define FOL_RING_SIZE_MAX 256u
+#define FOL_COMP_LOG2_MIN 1u
+#define FOL_COMP_LOG2_MAX 15u
+#define FOL_COMP_INDEX_MASK 0x0000FFFFu
+
+/* Channel arrays */
+#define FOL_CH_PROFILE_SHIFT(ch) (4u * ((ch) % 8u))
+#define FOL_CH_PROFILE_FIELD_MASK 0x7u
+#define FOL_PROF_HOLD_SHIFT(p, c) (16u * ((p) % 2u) + 8u * (c))
+
+/* Profile fields */
+#define FOL_PROF_K_MASK 0x000007FFu
+#define FOL_PROF_FRAME_D_SHIFT 0u
+#define FOL_PROF_FRAME_D_MASK 0x000000FFu
+#define FOL_PROF_FRAME_P_SHIFT 8u
+#define FOL_PROF_FRAME_P_MASK 0x00001F00u
+#define FOL_PROF_FRAME_LEAD_LEN_SHIFT 16u
+#define FOL_PROF_FRAME_LEAD_LEN_MASK 0x003F0000u
+#define FOL_PROF_PILOT_MASK 0x0000FFFFu
+#define FOL_PROF_CODE_GEN0_SHIFT 0u
+#define FOL_PROF_CODE_GEN0_MASK 0x0000001Fu
+#define FOL_PROF_CODE_GEN1_SHIFT 8u
+#define FOL_PROF_CODE_GEN1_MASK 0x00001F00u
+#define FOL_PROF_CODE_ITER_LIMIT_SHIFT 16u
+#define FOL_PROF_CODE_ITER_LIMIT_MASK 0x000F0000u
+#define FOL_PROF_QPP_F1_SHIFT 0u
+#define FOL_PROF_QPP_F1_MASK 0x00000FFFu
+#define FOL_PROF_QPP_F2_SHIFT 16u
+#define FOL_PROF_QPP_F2_MASK 0x0FFF0000u
+#define FOL_PROF_VERIFY_MASK 0x0000FFFFu
+
+/* Job status codes in status records and completion entries */
+#define FOL_JOB_OK 0u
+#define FOL_JOB_CRC_FAIL 1u
+#define FOL_JOB_SPILL_ERROR 2u
+#define FOL_JOB_ABORTED 3u
+#define FOL_JOB_FETCH_ERROR 4u
+
+/* Result areas, slot = COMP_HEAD mod 2^COMP_LOG2 */
+#define FOL_PAYLOAD_SLOT_BYTES 128u
+#define FOL_STATUS_REC_BYTES 32u
+#define FOL_COMP_ENTRY_BYTES 8u
+
+/* Status record, byte offsets */
+#define FOL_STS_STATUS 0u
+#define FOL_STS_CH 1u
+#define FOL_STS_SEQ 2u
+#define FOL_STS_ITERATIONS 4u
+#define FOL_STS_FLAGS 5u
+#define FOL_STS_K 6u
+#define FOL_STS_SNR 8u
+#define FOL_STS_FREQ 10u
+#define FOL_STS_TIMING 12u
+#define FOL_STS_NUM_SYMS 14u
+#define FOL_STS_FLAG_CRC_OK (1u << 0)
+#define FOL_STS_FLAG_EARLY_STOP (1u << 1)
+
+/* Completion entry, byte offsets */
+#define FOL_COMP_STATUS 0u
+#define FOL_COMP_CH 1u
+#define FOL_COMP_SEQ 2u
+#define FOL_COMP_SLOT 4u
+#define FOL_COMP_STATUS_MASK 0x0Fu
+#define FOL_COMP_WRITE_ERR (1u << 4)
+#define FOL_COMP_PHASE (1u << 7)
+
+/* Spill header, byte offsets */
+#define FOL_HDR_BYTES 32u
+#define FOL_HDR_FLAGS 0u
+#define FOL_HDR_CH 1u
+#define FOL_HDR_SEQ 2u
+#define FOL_HDR_NUM_SYMS 4u
+#define FOL_HDR_K 6u
+#define FOL_HDR_D 8u
+#define FOL_HDR_P 9u
+#define FOL_HDR_LEAD_LEN 10u
+#define FOL_HDR_ITER_STATE 11u
+#define FOL_HDR_GEN0 12u
+#define FOL_HDR_GEN1 13u
+#define FOL_HDR_F1 14u
+#define FOL_HDR_F2 16u
+#define FOL_HDR_PILOT_PAT 18u
+#define FOL_HDR_SNR 20u
+#define FOL_HDR_ISI_W 22u
+#define FOL_HDR_LLR_SCALE 23u
+#define FOL_HDR_FREQ 24u
+#define FOL_HDR_TIMING 26u
+#define FOL_HDR_FLAG_SPILL_ERR (1u << 0)
+
+#endif /* FOL_REGS_H */
