@@ -388,8 +388,8 @@ module fol_spill
     hdr.p                         = 8'(prof_r.p);
     hdr.lead_len                  = 8'(prof_r.lead_len);
     hdr.iter_state[3:0]           = prof_r.iter_limit;
-    hdr.iter_state[5]             = prof_r.lead_pat[5'(prof_r.lead_len-6'd1)];
-    hdr.iter_state[4]             = prof_r.lead_pat[5'(prof_r.lead_len-6'd2)];
+    hdr.iter_state[4]             = prof_r.lead_pat[5'(prof_r.lead_len-6'd1)];
+    hdr.iter_state[5]             = prof_r.lead_pat[5'(prof_r.lead_len-6'd2)];
     hdr.gen0                      = 8'(prof_r.gen0);
     hdr.gen1                      = 8'(prof_r.gen1);
     hdr.f1                        = 16'(prof_r.f1);

@@ -331,8 +331,8 @@ little-endian, with these fields:
    * - k, d, p, lead_len
      - from the profile
    * - iter_state
-     - bits 3:0 the iteration limit, bit 5 the lead pattern bit of symbol
-       LEAD_LEN − 1, bit 4 that of symbol LEAD_LEN − 2, bits 7:6 zero
+     - bits 3:0 the iteration limit, bit 4 the lead pattern bit of symbol
+       LEAD_LEN − 1, bit 5 that of symbol LEAD_LEN − 2, bits 7:6 zero
    * - gen0, gen1, f1, f2, pilot_pat
      - from the profile
    * - snr, isi_w, llr_scale, freq, timing

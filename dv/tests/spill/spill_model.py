@@ -105,7 +105,7 @@ class SpillModel:
         if tok.get("sym_last"):
             prof = burst.prof
             lead = prof["lead_pat"]
-            start = (((lead >> (prof["lead_len"] - 1)) & 1) << 1) | ((lead >> (prof["lead_len"] - 2)) & 1)
+            start = ((lead >> (prof["lead_len"] - 1)) & 1) | (((lead >> (prof["lead_len"] - 2)) & 1) << 1)
             burst.header = pack_header({
                 "flags": int(burst.err), "ch": ch, "seq": tok["seq"], "num_syms": burst.syms,
                 "k": prof["k"], "d": prof["d"], "p": prof["p"], "lead_len": prof["lead_len"],

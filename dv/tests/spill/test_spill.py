@@ -324,7 +324,8 @@ class Bench:
         assert int(dut.o_idle.value) == 1, "not idle at the end"
         assert all(u == 0 for u in self.model.used), "model rings not empty"
         # Ring state in the RAM: every ring empty, write positions as modelled
-        mem = dut.u_ring_ram.mem
+        ram = dut.u_ring_ram
+        mem = ram.g_flops.mem if hasattr(ram, "g_flops") else ram.mem
         for ch in range(NUM_CH):
             word = int(mem[ch].value)
             used = (word >> 32) & 0xFFFF
