@@ -1,0 +1,1 @@
+"""Foligno-RX reference model."""

@@ -1,0 +1,1020 @@
+"""Bit-exact front end: acquisition, synchronization, fade, matched filter, spill."""
+
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+from . import burst as tx
+from . import gmsk, records
+from .fixed import Layout, bits, clamp, sat, struct_layout, to_signed, to_unsigned
+
+NUM_CH = 128
+REC_W = 512
+VIEW_W = 416
+COMMON_W = 96
+
+MODE_SEARCH = 0
+MODE_VERIFY = 1
+MODE_TRACK = 2
+MODE_GUARD = 3
+
+COMMON = struct_layout(COMMON_W, [
+    ("mode", 2, False),
+    ("hold", 1, False),
+    ("prof_idx", 3, False),
+    ("prof_copy", 1, False),
+    ("seq", 16, False),
+    ("sym_cnt", 12, False),
+    ("level", 12, False),
+    ("noise", 16, False),
+    ("err_carrier", 10, True),
+    ("err_timing", 10, True),
+    ("err_valid", 1, False),
+    ("spare", 12, False),
+])
+
+SEARCH_VIEW = Layout(VIEW_W, [
+    ("marker", 415, 415, False),
+    ("hist", 414, 159, False),
+    ("fill", 158, 151, False),
+    ("level_frac", 150, 146, False),
+    ("noise_frac", 145, 138, False),
+    ("prev_metric", 137, 123, False),
+    ("cand_valid", 122, 122, False),
+    ("cand_age", 121, 116, False),
+    ("cand_metric", 115, 101, False),
+    ("cand_minus", 100, 86, False),
+    ("cand_plus", 85, 71, False),
+    ("cand_d_re", 70, 56, True),
+    ("cand_d_im", 55, 41, True),
+    ("cand_s_re", 40, 30, True),
+    ("cand_s_im", 29, 19, True),
+    ("lead_corr", 18, 9, True),
+    ("lead_energy", 8, 0, False),
+])
+
+SYNC_BASE = 256
+SYNC_SLICE = Layout(160, [
+    ("marker", 159, 159, False),
+    ("sym_next", 158, 158, False),
+    ("reserved", 157, 156, False),
+    ("phase", 155, 132, False),
+    ("freq", 131, 104, True),
+    ("rate", 103, 92, True),
+    ("pos", 91, 72, False),
+    ("trate", 71, 60, True),
+    ("h1", 59, 40, False),
+    ("h2", 39, 20, False),
+    ("h3", 19, 0, False),
+])
+
+CORDIC_TABLE = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1]
+COS_TABLE = [int(np.floor(16383 * np.cos(2 * np.pi * i / 256) + 0.5)) for i in range(256)]
+SIN_TABLE = [int(np.floor(16383 * np.sin(2 * np.pi * i / 256) + 0.5)) for i in range(256)]
+INTERP_ONE = 1 << 19
+
+
+# ---------------------------------------------------------------------------
+# Configuration, record and token
+# ---------------------------------------------------------------------------
+
+def default_acq_ref(preamble=tx.DEFAULT_PREAMBLE):
+    return gmsk.acq_reference(tx.pattern_signs(preamble, tx.PREAMBLE_LEN))
+
+
+@dataclass
+class Config:
+    """Fields of cfg_t that the front end reads, with the same names.
+
+    The defaults are the settings the tests load, not the reset values (see
+    reset_config).
+    """
+
+    enable: int = 1
+    ch_enable: list = field(default_factory=lambda: [1] * NUM_CH)
+    ch_profile: list = field(default_factory=lambda: [0] * NUM_CH)
+    preamble: int = tx.DEFAULT_PREAMBLE
+    acq_ref: list = field(default_factory=default_acq_ref)
+    acq_thr: int = 64
+    noise_shift: int = 6
+    mf_coef: list = field(default_factory=gmsk.mf_table)
+    carrier_kp: int = 4
+    carrier_ki: int = 10
+    carrier_kr: int = 14
+    timing_kp: int = 6
+    timing_ki: int = 10
+    doppler_rate_max: int = 64
+    fade_shift: int = 5
+    fade_slope_max: int = 8
+    snr_shift: int = 4
+    llr_scale_max: int = 96
+    prof: list = field(default_factory=lambda: [[tx.DEFAULT_PROFILE, tx.DEFAULT_PROFILE]
+                                                 for _ in range(8)])
+    prof_cur: list = field(default_factory=lambda: [0] * 8)
+    fade_en: bool = True
+
+    def candidate_profile(self, ch):
+        index = self.ch_profile[ch]
+        return self.prof[index][self.prof_cur[index]]
+
+    def set_profile(self, index, profile):
+        """Load a profile into both copies."""
+        self.prof[index] = [profile, profile]
+
+
+def reset_config(fade_en=True):
+    """cfg_t after reset: tables and settings 0, every profile copy the default profile."""
+    return Config(enable=0, ch_enable=[0] * NUM_CH, preamble=0, acq_ref=[(0, 0)] * 64, acq_thr=0,
+                  noise_shift=0, mf_coef=[0] * 16, carrier_kp=0, carrier_ki=0, carrier_kr=0,
+                  timing_kp=0, timing_ki=0, doppler_rate_max=0, fade_shift=0, fade_slope_max=0,
+                  snr_shift=0, llr_scale_max=0, fade_en=fade_en)
+
+
+def profile_words(profile):
+    """The seven profile words (offsets 0x00 to 0x18 of a profile block)."""
+    return [
+        profile.k,
+        profile.d | (profile.p << 8) | (profile.lead_len << 16),
+        profile.lead_pat,
+        profile.pilot_pat,
+        profile.gen0 | (profile.gen1 << 8) | (profile.iter_limit << 16),
+        profile.f1 | (profile.f2 << 16),
+        profile.verify_thr,
+    ]
+
+
+def register_writes(cfg):
+    """APB writes (address, data) that load the front-end settings and tables of cfg."""
+    writes = [
+        (0x040, cfg.preamble), (0x044, cfg.acq_thr), (0x048, cfg.noise_shift),
+        (0x04C, cfg.carrier_kp | (cfg.carrier_ki << 4) | (cfg.carrier_kr << 8)
+         | (cfg.timing_kp << 16) | (cfg.timing_ki << 20)),
+        (0x050, cfg.doppler_rate_max), (0x054, cfg.fade_shift), (0x058, cfg.fade_slope_max),
+        (0x05C, cfg.snr_shift), (0x060, cfg.llr_scale_max),
+    ]
+    writes += [(0x180 + 4 * n, to_unsigned(c, 12)) for n, c in enumerate(cfg.mf_coef)]
+    for n in range(16):
+        word = 0
+        for i in range(4):
+            re, im = cfg.acq_ref[4 * n + i]
+            word |= (to_unsigned(re, 4) | (to_unsigned(im, 4) << 4)) << (8 * i)
+        writes.append((0x200 + 4 * n, word))
+    return writes
+
+
+def rec_common(rec):
+    return COMMON.unpack(rec >> VIEW_W)
+
+
+def rec_view(rec):
+    return rec & ((1 << VIEW_W) - 1)
+
+
+def make_rec(common, view):
+    return (COMMON.pack(common) << VIEW_W) | view
+
+
+def with_common(rec, **values):
+    common = COMMON.pack(values, rec >> VIEW_W)
+    return (common << VIEW_W) | rec_view(rec)
+
+
+def sync_slice(view):
+    return bits(view, SYNC_BASE + 159, SYNC_BASE)
+
+
+def with_sync_slice(view, word):
+    mask = ((1 << 160) - 1) << SYNC_BASE
+    return (view & ~mask) | (word << SYNC_BASE)
+
+
+@dataclass
+class Token:
+    """Slot token, fe_tok_t, with rec as a 512-bit integer and interp as two (re, im) pairs."""
+
+    valid: int = 0
+    is_reset: int = 0
+    ch: int = 0
+    sample: tuple = (0, 0)
+    interp_cnt: int = 0
+    interp_strobe: int = 0
+    interp: list = field(default_factory=lambda: [(0, 0), (0, 0)])
+    freq_est: int = 0
+    timing_est: int = 0
+    sym_valid: int = 0
+    llr: int = 0
+    sym_idx: int = 0
+    sym_last: int = 0
+    verify_pass: int = 0
+    verify_fail: int = 0
+    snr_est: int = 0
+    isi_w: int = 0
+    llr_scale: int = 0
+    hold_in: int = 0
+    hold_in_prof: int = 0
+    hold_in_copy: int = 0
+    rec: int = 0
+    # Model-only observations, not part of fe_tok_t
+    detect: bool = False
+    extra: dict = field(default_factory=dict)
+
+
+TOKEN_MEMBERS = [
+    ("valid", 1, False), ("is_reset", 1, False), ("ch", 7, False),
+    ("sample_re", 12, True), ("sample_im", 12, True),
+    ("interp_cnt", 2, False), ("interp_strobe", 2, False),
+    ("interp1_re", 16, True), ("interp1_im", 16, True),
+    ("interp0_re", 16, True), ("interp0_im", 16, True),
+    ("freq_est", 16, True), ("timing_est", 16, True),
+    ("sym_valid", 1, False), ("llr", 6, True), ("sym_idx", 12, False),
+    ("sym_last", 1, False), ("verify_pass", 1, False), ("verify_fail", 1, False),
+    ("snr_est", 16, False), ("isi_w", 8, False), ("llr_scale", 8, False),
+    ("hold_in", 1, False), ("hold_in_prof", 3, False), ("hold_in_copy", 1, False),
+    ("rec", REC_W, False),
+]
+TOKEN_W = sum(m[1] for m in TOKEN_MEMBERS)
+TOKEN = struct_layout(TOKEN_W, TOKEN_MEMBERS)
+
+
+def pack_token(tok):
+    """fe_tok_t as an integer."""
+    values = {name: getattr(tok, name) for name, _, _ in TOKEN_MEMBERS if hasattr(tok, name)}
+    values["sample_re"], values["sample_im"] = tok.sample
+    values["interp0_re"], values["interp0_im"] = tok.interp[0]
+    values["interp1_re"], values["interp1_im"] = tok.interp[1]
+    return TOKEN.pack(values)
+
+
+def unpack_token(word):
+    values = TOKEN.unpack(word)
+    tok = Token()
+    for name, _, _ in TOKEN_MEMBERS:
+        if hasattr(tok, name):
+            setattr(tok, name, values[name])
+    tok.sample = (values["sample_re"], values["sample_im"])
+    tok.interp = [(values["interp0_re"], values["interp0_im"]),
+                  (values["interp1_re"], values["interp1_im"])]
+    return tok
+
+
+def sample_token(ch, re, im, rec):
+    common = rec_common(rec)
+    return Token(valid=1, ch=ch, sample=(re, im), rec=rec, hold_in=common["hold"],
+                 hold_in_prof=common["prof_idx"], hold_in_copy=common["prof_copy"])
+
+
+def reset_token(ch, stored_rec):
+    common = rec_common(stored_rec)
+    return Token(valid=1, is_reset=1, ch=ch, rec=0, hold_in=common["hold"],
+                 hold_in_prof=common["prof_idx"], hold_in_copy=common["prof_copy"])
+
+
+# ---------------------------------------------------------------------------
+# Acquisition
+# ---------------------------------------------------------------------------
+
+def hist_value(code):
+    """Complex value (re, im) of a 4-bit history entry."""
+    i_sign, i_mag, q_sign, q_mag = (code >> 3) & 1, (code >> 2) & 1, (code >> 1) & 1, code & 1
+    return (1 - 2 * i_sign) * (1 + 2 * i_mag), (1 - 2 * q_sign) * (1 + 2 * q_mag)
+
+
+def hist_entries(hist_word):
+    return [(hist_word >> (4 * j)) & 0xF for j in range(64)]
+
+
+def acq_correlate(entries, acq_ref):
+    """Segment correlations C_0 .. C_3 as (re, im) pairs."""
+    segments = []
+    for s in range(4):
+        c_re = c_im = 0
+        for k in range(16 * s, 16 * s + 16):
+            r_re, r_im = acq_ref[k]
+            q_re, q_im = hist_value(entries[63 - k])
+            c_re += r_re * q_re + r_im * q_im
+            c_im += r_re * q_im - r_im * q_re
+        segments.append((c_re, c_im))
+    return segments
+
+
+def cordic_angle(x_in, y_in):
+    """Angle of (x_in, y_in) in 2^-16 cycle, as the 14-step vectoring CORDIC computes it."""
+    x, y, z = 4 * x_in, 4 * y_in, 0
+    if x_in < 0:
+        x, y = -x, -y
+        z = 32768 if y_in >= 0 else -32768
+    for i, step in enumerate(CORDIC_TABLE):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + step
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - step
+    return to_signed(z, 16)
+
+
+def detection_sync_slice(cand, lead_len):
+    """Sync slice written at detection, and the values it was computed from."""
+    a_commit = 2 * (clamp(lead_len, 8, 32) - 7)
+    freq_angle = cordic_angle(cand["cand_d_re"], cand["cand_d_im"])
+    freq = freq_angle * 4096
+    phase_angle = cordic_angle(16 * cand["cand_s_re"], 16 * cand["cand_s_im"])
+    phase = (phase_angle * 256 + ((freq * (15 + 2 * a_commit)) >> 9)) % (1 << 24)
+
+    num = cand["cand_plus"] - cand["cand_minus"]
+    den = 2 * (2 * cand["cand_metric"] - cand["cand_minus"] - cand["cand_plus"])
+    if den < 2:
+        raise ValueError(f"timing parabola denominator {den} is below 2")
+    q = (32 * abs(num)) // den
+    delta = q if num >= 0 else -q
+    pos = 16384 * delta if delta >= 0 else 16384 * (32 + delta)
+
+    word = SYNC_SLICE.pack({
+        "marker": 1, "sym_next": 1 if delta < 0 else 0, "phase": phase, "freq": freq,
+        "rate": 0, "pos": pos, "trate": 0, "h1": 0, "h2": 0, "h3": 0,
+    })
+    return word, {"delta": delta, "freq": freq, "phase": phase, "freq_angle": freq_angle,
+                  "phase_angle": phase_angle, "commit_age": a_commit}
+
+
+def acq_step(tok, cfg):
+    """fol_acq on one token; returns the outgoing token."""
+    if not tok.valid or tok.is_reset:
+        return tok
+    rec = tok.rec
+    common = rec_common(rec)
+    if common["mode"] != MODE_SEARCH:
+        return tok
+
+    view = rec_view(rec)
+    sv = SEARCH_VIEW.unpack(view)
+    if sv["marker"]:
+        sv = SEARCH_VIEW.unpack(0)
+    profile = cfg.candidate_profile(tok.ch)
+    extra = {}
+
+    # Quantize to two bits and track the level
+    x_re, x_im = tok.sample
+    level = common["level"]
+    mag_re, mag_im = min(abs(x_re), 2047), min(abs(x_im), 2047)
+    code = ((x_re < 0) << 3) | ((mag_re >= level) << 2) | ((x_im < 0) << 1) | (mag_im >= level)
+    m = (mag_re + mag_im) >> 1
+    lx = level * 32 + sv["level_frac"]
+    lx = lx + ((32 * m - lx) >> 5)
+    common["level"] = lx >> 5
+    sv["level_frac"] = lx % 32
+
+    # Shift the history
+    hist = ((sv["hist"] << 4) | code) & ((1 << 256) - 1)
+    sv["hist"] = hist
+    fill = min(sv["fill"] + 1, 128)
+    sv["fill"] = fill
+    if fill < 64:
+        sv["prev_metric"] = 0
+        tok = replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)
+        return tok
+
+    # Correlate against the reference
+    entries = hist_entries(hist)
+    segments = acq_correlate(entries, cfg.acq_ref)
+    metric = sum(re * re + im * im for re, im in segments) >> 8
+    d_re = sum(segments[s + 1][0] * segments[s][0] + segments[s + 1][1] * segments[s][1] for s in range(3))
+    d_im = sum(segments[s + 1][1] * segments[s][0] - segments[s + 1][0] * segments[s][1] for s in range(3))
+    s_re, s_im = segments[3]
+    extra.update(metric=metric, segments=segments)
+
+    # Age the candidate, check the lead and decide
+    held = sv["cand_valid"] == 1
+    held_as_read = held
+    if held:
+        age = sv["cand_age"] + 1
+        sv["cand_age"] = age
+        if age == 1:
+            sv["cand_plus"] = metric
+        if age % 2 == 1 and age >= 5:
+            i = (age - 5) // 2
+            bit_prev = (cfg.preamble >> 31) & 1 if i == 0 else (profile.lead_pat >> (i - 1)) & 1
+            bit_now = (profile.lead_pat >> i) & 1
+            sign = 1 if bit_prev == bit_now else -1
+            n_re, n_im = hist_value(entries[0])
+            o_re, o_im = hist_value(entries[2])
+            sv["lead_corr"] += sign * (n_im * o_re - n_re * o_im)
+            sv["lead_energy"] += n_re * n_re + n_im * n_im
+        a_commit = 2 * (clamp(profile.lead_len, 8, 32) - 7)
+        if age >= a_commit:
+            if sv["lead_corr"] > 0 and 8 * sv["lead_corr"] >= sv["lead_energy"]:
+                return _commit(tok, cfg, common, sv, extra)
+            sv["cand_valid"] = 0
+            held = False
+            extra["dropped"] = True
+
+    # Compare with the noise-scaled threshold
+    nx = common["noise"] * 256 + sv["noise_frac"]
+    crossing = fill == 128 and metric * 4096 >= cfg.acq_thr * nx
+    if crossing and (not held or metric > sv["cand_metric"]):
+        sv.update(cand_valid=1, cand_age=0, cand_metric=metric, cand_minus=sv["prev_metric"],
+                  cand_plus=0, cand_d_re=d_re >> 8, cand_d_im=d_im >> 8, cand_s_re=s_re, cand_s_im=s_im,
+                  lead_corr=0, lead_energy=0)
+        extra["captured"] = True
+
+    # Track the noise while no candidate is held
+    if not held_as_read:
+        shift = min(cfg.noise_shift, 3) if fill < 128 else cfg.noise_shift
+        nx = nx + ((256 * metric - nx) >> shift)
+        common["noise"] = nx >> 8
+        sv["noise_frac"] = nx % 256
+    sv["prev_metric"] = metric
+
+    return replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)
+
+
+def _commit(tok, cfg, common, sv, extra):
+    index = cfg.ch_profile[tok.ch]
+    copy = cfg.prof_cur[index]
+    profile = cfg.prof[index][copy]
+    word, info = detection_sync_slice(sv, profile.lead_len)
+    common.update(mode=MODE_VERIFY, hold=1, prof_idx=index, prof_copy=copy,
+                  err_carrier=0, err_timing=0, err_valid=0)
+    extra.update(info)
+    return replace(tok, rec=make_rec(common, with_sync_slice(0, word)), detect=True, extra=extra)
+
+
+# ---------------------------------------------------------------------------
+# Synchronization
+# ---------------------------------------------------------------------------
+
+def pack_iq10(re, im):
+    return (to_unsigned(re, 10) << 10) | to_unsigned(im, 10)
+
+
+def unpack_iq10(word):
+    return to_signed(word >> 10, 10), to_signed(word, 10)
+
+
+def farrow(s0, s1, s2, s3, mu):
+    """Cubic interpolant between s1 and s2 at mu/1024, scaled by 16."""
+    a3 = -s0 + 3 * s1 - 3 * s2 + s3
+    a2 = 3 * s0 - 6 * s1 + 3 * s2
+    a1 = -2 * s0 - 3 * s1 + 6 * s2 - s3
+    v2 = ((a3 * mu) >> 10) + a2
+    v1 = ((v2 * mu) >> 10) + a1
+    return sat(16 * s1 + ((v1 * mu * 2731 + (1 << 19)) >> 20), 16)
+
+
+def sync_step(tok, cfg):
+    """fol_sync on one token; returns the outgoing token."""
+    cleared = dict(interp_cnt=0, interp_strobe=0, interp=[(0, 0), (0, 0)], freq_est=0, timing_est=0)
+    if not tok.valid or tok.is_reset:
+        return replace(tok, **cleared)
+    common = rec_common(tok.rec)
+    if common["mode"] not in (MODE_VERIFY, MODE_TRACK):
+        return replace(tok, **cleared)
+
+    view = rec_view(tok.rec)
+    st = SYNC_SLICE.unpack(sync_slice(view))
+
+    # Apply the error terms of the previous sample
+    if common["err_valid"]:
+        ec, et = common["err_carrier"], common["err_timing"]
+        limit = min(cfg.doppler_rate_max, 2047)
+        st["rate"] = clamp(st["rate"] + ((ec << 14) >> cfg.carrier_kr), -limit, limit)
+        st["freq"] = sat(st["freq"] + ((ec << 22) >> cfg.carrier_ki) + st["rate"], 28)
+        st["phase"] = (st["phase"] + ((ec << 14) >> cfg.carrier_kp)) % (1 << 24)
+        st["trate"] = sat(st["trate"] + ((et << 10) >> cfg.timing_ki), 12)
+        st["pos"] = clamp(st["pos"] + ((et << 10) >> cfg.timing_kp), 0, (1 << 20) - 1)
+        common["err_valid"] = 0
+
+    # Derotate
+    index = bits(st["phase"], 23, 16)
+    c, s = COS_TABLE[index], SIN_TABLE[index]
+    x_re, x_im = tok.sample
+    d_re = sat((x_re * c + x_im * s + (1 << 15)) >> 16, 10)
+    d_im = sat((x_im * c - x_re * s + (1 << 15)) >> 16, 10)
+
+    # Interpolate up to two points
+    window = [unpack_iq10(st["h3"]), unpack_iq10(st["h2"]), unpack_iq10(st["h1"]), (d_re, d_im)]
+    step = INTERP_ONE + st["trate"]
+    interp = [(0, 0), (0, 0)]
+    strobe = 0
+    count = 0
+    pos = st["pos"]
+    while pos < INTERP_ONE and count < 2:
+        mu = bits(pos, 18, 9)
+        interp[count] = tuple(farrow(*(w[part] for w in window), mu) for part in (0, 1))
+        strobe |= st["sym_next"] << count
+        st["sym_next"] ^= 1
+        count += 1
+        pos += step
+    if pos >= INTERP_ONE:
+        pos -= INTERP_ONE
+    st["pos"] = pos
+
+    # Advance the NCO and the sample history
+    st["phase"] = (st["phase"] + (st["freq"] >> 8)) % (1 << 24)
+    st["h3"], st["h2"], st["h1"] = st["h2"], st["h1"], pack_iq10(d_re, d_im)
+
+    freq_est = to_signed(bits(to_unsigned(st["freq"], 28), 27, 12), 16)
+    view = with_sync_slice(view, SYNC_SLICE.pack(st))
+    return replace(tok, rec=make_rec(common, view), interp_cnt=count, interp_strobe=strobe,
+                   interp=interp, freq_est=freq_est, timing_est=st["trate"])
+
+
+# ---------------------------------------------------------------------------
+# Symbol positions shared by fade and matched filter
+# ---------------------------------------------------------------------------
+
+FADE_BASE = 192
+FADE_SLICE = Layout(64, [
+    ("g_re", 63, 52, True),
+    ("g_im", 51, 40, True),
+    ("slope_re", 39, 33, True),
+    ("slope_im", 32, 26, True),
+    ("acc_re", 25, 13, True),
+    ("acc_im", 12, 0, True),
+])
+
+MF_SLICE = Layout(192, [
+    ("hist", 191, 42, False),
+    ("amp", 41, 30, True),
+    ("pow", 29, 12, False),
+    ("q_prev", 11, 2, True),
+    ("d_prev", 1, 1, False),
+    ("d_prev2", 0, 0, False),
+])
+
+RECIP = [0, 4096, 2048, 1365, 1024, 819, 683, 585, 512, 455, 410, 372, 341, 315, 293]
+
+
+def pattern_sign(pattern, index):
+    return 1 - 2 * ((pattern >> index) & 1)
+
+
+def spilled_position(j, profile):
+    """(is_pilot, pilot index or data position, seg) of spilled symbol j."""
+    seg = j // (profile.d + profile.p)
+    pos = j - seg * (profile.d + profile.p)
+    if pos >= profile.d:
+        return True, pos - profile.d, seg
+    return False, seg * profile.d + pos, seg
+
+
+def rotate(v_re, v_im, r):
+    """Remove the quarter turn j^r."""
+    return [(v_re, v_im), (v_im, -v_re), (-v_re, -v_im), (-v_im, v_re)][r]
+
+
+def record_profile(cfg, common):
+    return cfg.prof[common["prof_idx"]][common["prof_copy"]]
+
+
+def _slice(view, base, width):
+    return bits(view, base + width - 1, base)
+
+
+def _with_slice(view, base, width, word):
+    mask = ((1 << width) - 1) << base
+    return (view & ~mask) | (word << base)
+
+
+# ---------------------------------------------------------------------------
+# Fade compensation
+# ---------------------------------------------------------------------------
+
+def _fade_interior(s, profile):
+    """(c, e, n) of an interior strobe, or None."""
+    n_total = profile.n
+    if 1 <= s <= 8:
+        lead = profile.lead_len - 10 + s
+        c = pattern_sign(profile.lead_pat, lead)
+        e = pattern_sign(profile.lead_pat, lead + 1) - pattern_sign(profile.lead_pat, lead - 1)
+        return c, e, s
+    if s >= 10:
+        is_pilot, index, seg = spilled_position(s - 10, profile)
+        if is_pilot and (seg + 1) * profile.d < n_total and 1 <= index <= profile.p - 2:
+            c = pattern_sign(profile.pilot_pat, index)
+            e = pattern_sign(profile.pilot_pat, index + 1) - pattern_sign(profile.pilot_pat, index - 1)
+            return c, e, index
+    return None
+
+
+def fade_step(tok, cfg):
+    """fol_fade on one token; returns the outgoing token."""
+    if not tok.valid or tok.is_reset or tok.interp_cnt == 0:
+        return tok
+    common = rec_common(tok.rec)
+    if common["mode"] not in (MODE_VERIFY, MODE_TRACK):
+        return tok
+
+    profile = record_profile(cfg, common)
+    s = common["sym_cnt"]
+    r = (s + profile.lead_len + 3) % 4
+    view = rec_view(tok.rec)
+    st = FADE_SLICE.unpack(_slice(view, FADE_BASE, 64))
+    interp = list(tok.interp)
+
+    for k in range(tok.interp_cnt):
+        x_re, x_im = tok.interp[k]
+
+        # Premultiply by the conjugate gain
+        g_re, g_im = (st["g_re"], st["g_im"]) if (st["g_re"], st["g_im"]) != (0, 0) else (256, 0)
+        interp[k] = (sat((g_re * x_re + g_im * x_im + 128) >> 8, 16),
+                     sat((g_re * x_im - g_im * x_re + 128) >> 8, 16))
+        if not (tok.interp_strobe >> k) & 1:
+            continue
+
+        # Accumulate an interior pattern symbol
+        v_re, v_im = rotate(x_re, x_im, r)
+        q_re = clamp((v_re + 64) >> 7, -63, 63)
+        q_im = clamp((v_im + 64) >> 7, -63, 63)
+        interior = _fade_interior(s, profile)
+        big_g = None
+        if interior is not None:
+            c, e, n = interior
+            half_e = e // 2
+            st["acc_re"] = sat(st["acc_re"] + c * q_re + half_e * (q_im >> 1), 13)
+            st["acc_im"] = sat(st["acc_im"] + c * q_im - half_e * (q_re >> 1), 13)
+            big_g = (sat((st["acc_re"] * RECIP[n] + 128) >> 8, 12),
+                     sat((st["acc_im"] * RECIP[n] + 128) >> 8, 12))
+
+        # Move the estimate
+        if s == 0:
+            pass
+        elif s <= 8:
+            st["g_re"], st["g_im"] = big_g
+            st["slope_re"] = st["slope_im"] = 0
+            if s == 8:
+                st["acc_re"] = st["acc_im"] = 0
+        else:
+            h_re = sat(st["g_re"] + st["slope_re"], 12)
+            h_im = sat(st["g_im"] + st["slope_im"], 12)
+            if interior is not None and s >= 10 and interior[2] == profile.p - 2:
+                limit = min(cfg.fade_slope_max, 63)
+                st["slope_re"] = clamp(st["slope_re"] + ((big_g[0] - h_re) >> cfg.fade_shift), -limit, limit)
+                st["slope_im"] = clamp(st["slope_im"] + ((big_g[1] - h_im) >> cfg.fade_shift), -limit, limit)
+                st["g_re"], st["g_im"] = big_g
+                st["acc_re"] = st["acc_im"] = 0
+            else:
+                st["g_re"], st["g_im"] = h_re, h_im
+
+    view = _with_slice(view, FADE_BASE, 64, FADE_SLICE.pack(st))
+    return replace(tok, interp=interp, rec=make_rec(common, view))
+
+
+# ---------------------------------------------------------------------------
+# Matched filter
+# ---------------------------------------------------------------------------
+
+MF_OUTPUTS = dict(sym_valid=0, llr=0, sym_idx=0, sym_last=0, verify_pass=0, verify_fail=0,
+                  snr_est=0, isi_w=0, llr_scale=0)
+
+
+def _pack_w(re, im):
+    return (to_unsigned(re, 5) << 5) | to_unsigned(im, 5)
+
+
+def mf_scale(amp, pow_, cfg):
+    """I, M1 and M from the SNR statistics as read."""
+    inverse = min((1 << 20) // amp, 65535) if amp > 0 else 0
+    variance = max(16 * pow_ - amp * amp, 1)
+    m1 = min((amp << 15) // variance, 65535) if amp > 0 else 0
+    cap = cfg.llr_scale_max if cfg.llr_scale_max else 255
+    m2 = (cap * inverse) >> 8
+    return inverse, m1, min(m1, m2)
+
+
+def mf_step(tok, cfg):
+    """fol_mf on one token; returns the outgoing token."""
+    if not tok.valid or tok.is_reset or tok.interp_cnt == 0:
+        return replace(tok, **MF_OUTPUTS)
+    common = rec_common(tok.rec)
+    if common["mode"] not in (MODE_VERIFY, MODE_TRACK):
+        return replace(tok, **MF_OUTPUTS)
+
+    profile = record_profile(cfg, common)
+    view = rec_view(tok.rec)
+    st = MF_SLICE.unpack(_slice(view, 0, 192))
+    window = [(to_signed(st["hist"] >> (10 * i + 5), 5), to_signed(st["hist"] >> (10 * i), 5))
+              for i in range(15)]
+    out = dict(MF_OUTPUTS)
+    extra = {}
+    s = common["sym_cnt"]
+
+    for k in range(tok.interp_cnt):
+        x_re, x_im = tok.interp[k]
+        window = [(clamp((x_re + 128) >> 8, -15, 15), clamp((x_im + 128) >> 8, -15, 15))] + window[:15]
+        if not (tok.interp_strobe >> k) & 1:
+            continue
+        if s >= 6:
+            _mf_output(s, window, st, common, profile, cfg, out, extra)
+        if common["mode"] != MODE_SEARCH:
+            common["sym_cnt"] = s + 1
+
+    st["hist"] = sum(_pack_w(*window[i]) << (10 * i) for i in range(15))
+    view = _with_slice(view, 0, 192, MF_SLICE.pack(st))
+    return replace(tok, rec=make_rec(common, view), extra={**tok.extra, **extra}, **out)
+
+
+def _mf_output(s, window, st, common, profile, cfg, out, extra):
+    # Filter and rotate
+    z_re = sum(c * w[0] for c, w in zip(cfg.mf_coef, window))
+    z_im = sum(c * w[1] for c, w in zip(cfg.mf_coef, window))
+    r = (s + profile.lead_len + 3) % 4
+    u_re, u_im = rotate(z_re, z_im, r)
+    y = sat((u_re + 256) >> 9, 10)
+    q = sat((u_im + 256) >> 9, 10)
+
+    # Decide
+    last = False
+    spilled = s >= 14
+    if s < 14:
+        d = pattern_sign(profile.lead_pat, profile.lead_len - 14 + s)
+    else:
+        j = s - 14
+        is_pilot, index, _ = spilled_position(j, profile)
+        if is_pilot:
+            d = pattern_sign(profile.pilot_pat, index)
+        else:
+            d = 1 if y >= 0 else -1
+            last = index == profile.n - 1
+    extra.update(y=y, q=q, d=d, strobe=s)
+
+    # Scale to an LLR
+    amp, pow_ = st["amp"], st["pow"]
+    inverse, m1, m = mf_scale(amp, pow_, cfg)
+    if spilled:
+        llr_scale = min((m * amp + 2048) >> 12, 255)
+        out.update(sym_valid=1, sym_idx=s - 14, sym_last=int(last),
+                   llr=clamp((y * m + 2048) >> 12, -31, 31), llr_scale=llr_scale,
+                   snr_est=min((m1 * amp) >> 7, 65535), isi_w=(llr_scale * 29 + 1024) >> 11)
+
+    # Update the statistics
+    shift = min(cfg.snr_shift, (s - 5).bit_length() - 1)
+    st["amp"] = sat(amp + ((4 * d * y - amp) >> shift), 12)
+    st["pow"] = clamp(pow_ + ((y * y - pow_) >> shift), 0, (1 << 18) - 1)
+
+    # Write error terms for the previous symbol
+    if s >= 8:
+        d_prev = -1 if st["d_prev"] else 1
+        d_prev2 = -1 if st["d_prev2"] else 1
+        r1 = (amp * 131 + 512) >> 10
+        common["err_carrier"] = sat((d_prev * (st["q_prev"] - r1 * (d - d_prev2)) * inverse * 652 + (1 << 19)) >> 20, 10)
+        common["err_timing"] = sat(-((st["q_prev"] * (d + d_prev2) * inverse * 1459 + (1 << 19)) >> 20), 10)
+        common["err_valid"] = 1
+    st["q_prev"] = q
+    st["d_prev2"] = st["d_prev"]
+    st["d_prev"] = int(d < 0)
+
+    # Verify the detection at the end of the lead
+    if s == 13:
+        amp_new, pow_new = st["amp"], st["pow"]
+        if amp_new > 0 and amp_new * amp_new * 4096 >= profile.verify_thr * pow_new:
+            out["verify_pass"] = 1
+            common["mode"] = MODE_TRACK
+        else:
+            out["verify_fail"] = 1
+            common.update(mode=MODE_SEARCH, hold=0, sym_cnt=0, err_carrier=0, err_timing=0, err_valid=0)
+
+    # Close the burst
+    if last:
+        common.update(mode=MODE_SEARCH, hold=0, seq=(common["seq"] + 1) % 65536, sym_cnt=0,
+                      err_carrier=0, err_timing=0, err_valid=0)
+
+
+# ---------------------------------------------------------------------------
+# Spill formatting
+# ---------------------------------------------------------------------------
+
+def spilled_count(profile):
+    n = profile.n
+    return n + profile.p * ((n - 1) // profile.d) if profile.p > 0 else n
+
+
+def reservation_units(profile):
+    return 1 + -(-spilled_count(profile) // 32)
+
+
+def start_state_bits(profile):
+    """Start state (bit 0 for the last lead symbol, bit 1 for the one before), 1 meaning p = -1."""
+    last = (profile.lead_pat >> (profile.lead_len - 1)) & 1
+    before = (profile.lead_pat >> (profile.lead_len - 2)) & 1
+    return last | (before << 1)
+
+
+def header_fields(tok, profile, error_flag=0):
+    common = rec_common(tok.rec)
+    return {
+        "flags": error_flag & 1, "ch": tok.ch, "seq": common["seq"], "num_syms": spilled_count(profile),
+        "k": profile.k, "d": profile.d, "p": profile.p, "lead_len": profile.lead_len,
+        "iter_state": (profile.iter_limit & 0xF) | (start_state_bits(profile) << 4),
+        "gen0": profile.gen0, "gen1": profile.gen1, "f1": profile.f1, "f2": profile.f2,
+        "pilot_pat": profile.pilot_pat, "snr": tok.snr_est, "isi_w": tok.isi_w,
+        "llr_scale": tok.llr_scale, "freq": tok.freq_est, "timing": tok.timing_est, "reserved": 0,
+    }
+
+
+def header_bytes(fields):
+    return records.pack_header(**fields)
+
+
+def parse_header(data):
+    fields = records.parse_header(data)
+    for name, width in (("freq", 16), ("timing", 16), ("isi_w", 8)):
+        fields[name] = to_signed(fields[name], width)
+    return fields
+
+
+def llr_bytes(llrs):
+    return records.llr_bytes(llrs)
+
+
+def burst_writes(position, ring_units, llrs, header):
+    """Spill writes of one burst as (byte offset in the ring, data), in queue order.
+
+    position is the header unit H. Halves carry their 16 symbols, zero-filled
+    after the last symbol. The header comes last.
+    """
+    writes = []
+    for half in range(-(-len(llrs) // 16)):
+        chunk = list(llrs[16 * half:16 * half + 16])
+        data = llr_bytes(chunk) + bytes(16 - len(chunk))
+        unit = (position + 1 + half // 2) % ring_units
+        writes.append((32 * unit + 16 * (half % 2), data))
+    writes.append((32 * (position % ring_units), header))
+    return writes
+
+
+@dataclass
+class SpilledBurst:
+    ch: int
+    seq: int
+    llrs: list
+    fields: dict
+    header: bytes
+    position: int = None
+    size: int = 0
+    writes: list = None
+    detect_sample: int = None
+    verify_sample: int = None
+    last_sample: int = None
+
+
+class Spill:
+    """Ring accounting of fol_spill for ideal AXI timing (no busy channel, no write errors)."""
+
+    def __init__(self, ring_size_pages):
+        self.units = 128 * ring_size_pages
+        self.write = {}
+        self.used = {}
+        self.current = {}
+        self.ring_full = 0
+
+    def token(self, tok, cfg, sample_index=None):
+        """Process one token from fol_mf; returns a SpilledBurst at its last symbol."""
+        if not tok.valid:
+            return None
+        ch = tok.ch
+        if tok.is_reset:
+            burst = self.current.pop(ch, None)
+            if burst is not None:
+                self.write[ch] = (self.write.get(ch, 0) - burst.size) % self.units
+                self.used[ch] = self.used.get(ch, 0) - burst.size
+            return None
+        common = rec_common(tok.rec)
+        profile = cfg.prof[common["prof_idx"]][common["prof_copy"]]
+
+        # Reserve at verification
+        if tok.verify_pass and ch not in self.current:
+            size = reservation_units(profile)
+            if self.units > 0 and size <= self.units - self.used.get(ch, 0):
+                position = self.write.get(ch, 0)
+                self.write[ch] = (position + size) % self.units
+                self.used[ch] = self.used.get(ch, 0) + size
+                self.current[ch] = SpilledBurst(ch=ch, seq=None, llrs=[], fields=None, header=None,
+                                                position=position, size=size, verify_sample=sample_index)
+            else:
+                self.ring_full += 1
+
+        # Stage symbols and close the burst
+        burst = self.current.get(ch)
+        if burst is None or not tok.sym_valid:
+            return None
+        assert tok.sym_idx == len(burst.llrs), "symbols out of order"
+        burst.llrs.append(tok.llr)
+        if not tok.sym_last:
+            return None
+        del self.current[ch]
+        burst.fields = header_fields(tok, profile)
+        burst.seq = burst.fields["seq"]
+        burst.header = header_bytes(burst.fields)
+        burst.writes = burst_writes(burst.position, self.units, burst.llrs, burst.header)
+        burst.last_sample = sample_index
+        return burst
+
+    def free(self, ch, size):
+        self.used[ch] -= size
+
+
+# ---------------------------------------------------------------------------
+# Whole channels
+# ---------------------------------------------------------------------------
+
+STAGES = ("acq", "sync", "fade", "mf")
+
+
+def slot_pass(tok, cfg):
+    """One token through acquisition, sync, fade (default build) and matched filter.
+
+    Returns the incoming token ("in") and the token after each stage as a dict.
+    """
+    out = {"in": tok}
+    tok = acq_step(tok, cfg)
+    out["acq"] = tok
+    tok = sync_step(tok, cfg)
+    out["sync"] = tok
+    if cfg.fade_en:
+        tok = fade_step(tok, cfg)
+    out["fade"] = tok
+    tok = mf_step(tok, cfg)
+    out["mf"] = tok
+    return out
+
+
+@dataclass
+class ChannelRun:
+    ch: int
+    bursts: list
+    record: int
+    detects: list
+    false_alarms: list
+    detect_info: list
+    ring_full: int
+    trace: list = None
+
+
+def run_channel(ch, samples, cfg, record=0, spill=None, trace=False):
+    """Run one channel's samples through the front end, in order.
+
+    samples holds (I, Q) pairs. An item None stands for a channel reset token
+    at that point of the channel's sequence. Returns the spilled bursts, the
+    sample indices of detections and false alarms, the final record and, with
+    trace, every stage's token per item.
+    """
+    spill = spill or Spill(ring_size_pages=16)
+    ring_full_before = spill.ring_full
+    bursts, detects, false_alarms, history, detect_info = [], [], [], [], []
+    detect_at = None
+    for index, item in enumerate(samples):
+        if item is None:
+            tok = reset_token(ch, record)
+        else:
+            tok = sample_token(ch, int(item[0]), int(item[1]), record)
+        stages = slot_pass(tok, cfg)
+        if trace:
+            history.append(stages)
+        tok = stages["mf"]
+        if stages["acq"].detect:
+            detects.append(index)
+            detect_info.append(stages["acq"].extra)
+            detect_at = index
+        if tok.verify_fail:
+            false_alarms.append(index)
+        done = spill.token(tok, cfg, index)
+        if done is not None:
+            done.detect_sample = detect_at
+            bursts.append(done)
+        record = 0 if tok.is_reset else tok.rec
+    return ChannelRun(ch=ch, bursts=bursts, record=record, detects=detects, false_alarms=false_alarms,
+                      detect_info=detect_info, ring_full=spill.ring_full - ring_full_before,
+                      trace=history if trace else None)
+
+
+def stage_pairs(run, stage):
+    """(input token, output token) of one stage for every item of a traced run."""
+    order = ("in",) + STAGES
+    before = order[order.index(stage) - 1]
+    return [(stages[before], stages[stage]) for stages in run.trace]
+
+
+def split_stream(stream):
+    """Group an interleaved stream of (ch, I, Q) items by channel, keeping each channel's order.
+
+    An item (ch, None, None) is a reset of ch at that point.
+    """
+    channels = {}
+    for ch, i_val, q_val in stream:
+        channels.setdefault(ch, []).append(None if i_val is None else (i_val, q_val))
+    return channels
+
+
+def expected_front_end(streams, cfg, ring_size_pages=16, records=None):
+    """Expected spill of several channels.
+
+    streams is either a dict from channel to its (I, Q) samples in arrival
+    order, or one interleaved list of (ch, I, Q) items as sent on the stream.
+    Every sample is taken as accepted (no overflow). Returns a ChannelRun per
+    channel, whose bursts carry the LLRs, header fields and bytes, ring
+    position and spill writes (byte offsets in the channel's ring).
+    """
+    if not isinstance(streams, dict):
+        streams = split_stream(streams)
+    spill = Spill(ring_size_pages)
+    records = records or {}
+    return {ch: run_channel(ch, samples, cfg, records.get(ch, 0), spill) for ch, samples in streams.items()}
