@@ -124,6 +124,8 @@ module fol_jobq
   logic        [  ORD_PTR_W-1:0] ord_rd_ptr_r;
   logic        [  ORD_CNT_W-1:0] ord_cnt_r;
   logic                          ord_push;
+  logic        [          K_W:0] hdr_coded;
+  logic                          hdr_bad;
   logic                          ord_pop;
   ord_tok_t                      ord_head;
   logic                          ord_head_abort;
@@ -353,6 +355,13 @@ module fol_jobq
   assign o_free_valid = (head_r == HEAD_RETURN);
   assign o_free = '{ch: cur_ch_r, size: cur_r.size};
 
+  // Refuse a header the decoder cannot hold, because a corrupted ring word
+  // must not hang the decoder or widen a payload burst past its slot
+  assign hdr_coded = {fetch_hdr.k[K_W-1:0], 1'b0} + (K_W + 1)'(2 * (CRC_BITS + TAIL_BITS));
+  assign hdr_bad = (fetch_hdr.k < 16'(MIN_K)) || (fetch_hdr.k > 16'(MAX_K)) ||
+      (fetch_hdr.k[2:0] != 3'd0) || (fetch_hdr.num_syms > 16'(MAX_SYMS)) ||
+      (fetch_hdr.f1 >= 16'(hdr_coded)) || (fetch_hdr.f2 >= 16'(hdr_coded));
+
   // Queue the job for its result, in arrival order
   always_comb begin
     head_tok = '{in_bank: 1'b0, bank: cur_bank_r, ch: cur_ch_r, status: STATUS_OK};
@@ -360,7 +369,7 @@ module fol_jobq
       head_tok.status = STATUS_ABORTED;
     end else if (cur_r.err) begin
       head_tok.status = STATUS_SPILL_ERROR;
-    end else if (fetch_err_r) begin
+    end else if (fetch_err_r || hdr_bad) begin
       head_tok.status = STATUS_FETCH_ERROR;
     end else begin
       head_tok.in_bank = 1'b1;

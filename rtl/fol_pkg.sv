@@ -58,8 +58,6 @@ package fol_pkg;
   localparam logic [AXI_ID_W-1:0] AXI_ID_SPILL = 2'd0;
   localparam logic [AXI_ID_W-1:0] AXI_ID_OUT = 2'd1;
   localparam logic [AXI_ID_W-1:0] AXI_ID_FETCH = 2'd0;
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
 
   // APB subordinate
   localparam int APB_ADDR_W = 12;
@@ -71,9 +69,6 @@ package fol_pkg;
   localparam int RING_SIZE_W = 9;
   localparam int RSV_W = 7;
   localparam int HDR_BYTES = 32;
-  localparam int PAYLOAD_SLOT_BYTES = 128;
-  localparam int STATUS_BYTES = 32;
-  localparam int COMP_BYTES = 8;
   localparam int COMP_IDX_W = 16;
   localparam int COMP_LOG2_W = 4;
 

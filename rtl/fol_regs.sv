@@ -235,7 +235,7 @@ module fol_regs
     if (in_block(word, REG_PROF_SHADOW, PROF_WORDS) || word == WA_W'(REG_COMMIT / 4)) begin
       wr_refuse = commit_pending;
     end else if (word == WA_W'(REG_RING_SIZE / 4)) begin
-      wr_refuse = merged == '0 || merged > 32'(RING_SIZE_MAX);
+      wr_refuse = merged[RING_SIZE_W-1:0] == '0 || merged[RING_SIZE_W-1:0] > RING_SIZE_W'(RING_SIZE_MAX);
     end else if (word == WA_W'(REG_COMP_LOG2 / 4)) begin
       wr_refuse = merged[COMP_LOG2_W-1:0] == '0;
     end

@@ -69,6 +69,12 @@ module fol_top
 
   localparam int FE_STAGES = FADE_EN ? 5 : 4;
 
+  // Port readies, held low in reset
+  logic                             tready;
+  logic                             pready;
+  logic                             bready;
+  logic                             rready;
+
   // Configuration and control
   cfg_t                             cfg;
   logic       [    NUM_CH-1:0]      ch_reset;
@@ -177,7 +183,7 @@ module fol_top
       .i_apb_pwdata    (i_apb_pwdata),
       .i_apb_pstrb     (i_apb_pstrb),
       .i_apb_pprot     (i_apb_pprot),
-      .o_apb_pready    (o_apb_pready),
+      .o_apb_pready    (pready),
       .o_apb_prdata    (o_apb_prdata),
       .o_apb_pslverr   (o_apb_pslverr),
       .o_cfg           (cfg),
@@ -213,7 +219,7 @@ module fol_top
       .i_rst_n          (i_rst_n),
       .i_cfg            (cfg),
       .i_s_axis_tvalid  (i_s_axis_tvalid),
-      .o_s_axis_tready  (o_s_axis_tready),
+      .o_s_axis_tready  (tready),
       .i_s_axis_tdata   (i_s_axis_tdata),
       .i_s_axis_tuser   (i_s_axis_tuser),
       .i_ch_reset       (ch_reset),
@@ -322,7 +328,7 @@ module fol_top
       .i_ar_ready       (i_m_axi_arready),
       .o_ar             (m_ar),
       .i_r_valid        (i_m_axi_rvalid),
-      .o_r_ready        (o_m_axi_rready),
+      .o_r_ready        (rready),
       .i_r              (m_r),
       .o_dec_job        (dec_job),
       .o_half_start     (half_start),
@@ -454,11 +460,18 @@ module fol_top
       .i_m_w_ready (i_m_axi_wready),
       .o_m_w       (m_w),
       .i_m_b_valid (i_m_axi_bvalid),
-      .o_m_b_ready (o_m_axi_bready),
+      .o_m_b_ready (bready),
       .i_m_b_id    (i_m_axi_bid),
       .i_m_b_resp  (i_m_axi_bresp),
       .o_idle      (arb_idle)
   );
+
+  // Gate the readies with reset, because the units' registered readies only
+  // fall at the first reset edge and no port may accept a transfer in reset
+  assign o_s_axis_tready = tready && i_rst_n;
+  assign o_apb_pready = pready && i_rst_n;
+  assign o_m_axi_bready = bready && i_rst_n;
+  assign o_m_axi_rready = rready && i_rst_n;
 
   // Fixed attributes: 8-byte beats, incrementing, normal non-cacheable
   assign o_m_axi_awaddr = M_AXI_ADDR_W'(m_aw.addr);
@@ -491,9 +504,15 @@ module fol_top
                                         13'((32'(m_ar.len) + 1) * AXI_STRB_W)) <= 13'd4096)
   else $error("fol_top: read burst crosses 4 KB");
 
-  a_tready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_s_axis_tready || i_rst_n)
-  else $error("fol_top: TREADY high after a reset cycle");
+  a_read_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_m_axi_rvalid |-> i_m_axi_rid == AXI_ID_FETCH)
+  else $error("fol_top: read data with an ID that was never issued");
+
+  a_ready_in_reset :
+  assert property (@(posedge i_clk)
+                   !i_rst_n |-> !o_s_axis_tready && !o_apb_pready && !o_m_axi_bready && !o_m_axi_rready)
+  else $error("fol_top: a port is ready while in reset");
 `endif
 
 endmodule

@@ -81,6 +81,12 @@ issues no further read for the job, waits until every burst already issued
 has returned all its beats, returns the job's ring space and completes the
 job as FETCH_ERROR without decoding. The working bank is freed.
 
+A fetched header that the decoder cannot hold also completes the job as
+FETCH_ERROR without decoding. That is the case when K is below 64, above
+1,024 or not a multiple of 8, when the spilled-symbol count is above 2,352,
+or when f1 or f2 is not below N = 2(K+20). A header written by fol_spill
+never breaks these rules, so only a corrupted ring triggers this.
+
 Header fields used
 ~~~~~~~~~~~~~~~~~~
 
@@ -217,7 +223,8 @@ holds even when the header had been read before the job failed or was
 aborted.
 
 ``CNT_FETCH_ERR`` and ``CNT_ABORTED`` count results with status FETCH_ERROR
-and ABORTED, one per result, in the cycle the result is offered to fol_out.
+and ABORTED, one per result, in the cycle before the result is offered to
+fol_out.
 A job with a read error that is then aborted counts as aborted only.
 
 Aborts

@@ -68,7 +68,7 @@ def make_job(rng, ch, hdr_off, num_syms, tag, script, **kwargs):
         "gen0": 0o23,
         "gen1": 0o35,
         "f1": tag,
-        "f2": rng.randrange(1 << 12),
+        "f2": rng.randrange(2 * k + 40),
         "pilot_pat": rng.randrange(1 << 16),
         "snr": rng.randrange(1 << 16),
         "isi_w": rng.randrange(256),
@@ -108,6 +108,13 @@ def decode_outcome(job):
     raise AssertionError("unreachable")
 
 
+def header_fits(hdr):
+    """The header rule of the jobs section: sizes the decoder can hold."""
+    n = 2 * (hdr["k"] + 20)
+    return (64 <= hdr["k"] <= 1024 and hdr["k"] % 8 == 0 and hdr["num_syms"] <= BANK_SYMS
+            and hdr["f1"] < n and hdr["f2"] < n)
+
+
 def expected_result(job, aborts):
     """Result fields of a job given the abort cycles seen at the ports."""
     aborted = job.spill_aborted or any(
@@ -119,7 +126,7 @@ def expected_result(job, aborts):
         return dict(zero, ch=job.ch, status=ABORTED)
     if job.err:
         return dict(zero, ch=job.ch, status=SPILL_ERROR)
-    if job.slverr_beat is not None:
+    if job.slverr_beat is not None or not header_fits(job.header):
         return dict(zero, ch=job.ch, status=FETCH_ERROR)
     iterations, crc_ok, early = decode_outcome(job)
     hdr = job.header
@@ -588,10 +595,11 @@ async def errors_and_flags(dut):
     ]
     jobs = ring_jobs(rng, ring_size, plan)
     jobs[5].slverr_beat = jobs[5].size * 4 - 1
+    jobs[6].header["k"] = 1032  # a header the decoder cannot hold
     env = Env(dut, rng, ring_size, jobs, max_cycles=60_000)
     await env.run()
     counts = env.check()
-    assert counts.get(SPILL_ERROR) == 1 and counts.get(ABORTED) == 2 and counts.get(FETCH_ERROR) == 3
+    assert counts.get(SPILL_ERROR) == 1 and counts.get(ABORTED) == 2 and counts.get(FETCH_ERROR) == 4
 
 
 @cocotb.test()
