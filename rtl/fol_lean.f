@@ -1,5 +1,6 @@
 rtl/fol_pkg.sv
 rtl/fol_spill_pkg.sv
+rtl/fol_siso_pkg.sv
 rtl/fol_jobq_pkg.sv
 rtl/fol_ilv_pkg.sv
 rtl/fol_regs_pkg.sv
@@ -23,4 +24,8 @@ rtl/fol_ilv.sv
 rtl/fol_out.sv
 rtl/fol_jobq_fetch.sv
 rtl/fol_ilv_chk.sv
+rtl/fol_siso_acs.sv
+rtl/fol_siso_ctrl.sv
+rtl/fol_siso_out.sv
+rtl/fol_siso_dp.sv
 rtl/fol_top.sv

@@ -1,0 +1,66 @@
+// Add-compare-select unit
+
+module fol_siso_acs
+  import fol_pkg::*;
+  import fol_siso_pkg::*;
+#(
+    parameter bit MAXSTAR_EN = 1'b1
+) (
+    input  logic signed [          MET_W-1:0]                i_metric_a,
+    input  logic        [          COR_W-1:0]                i_corr_a,
+    input  logic signed [           BR_W-1:0]                i_branch_a,
+    input  logic                                             i_valid_a,
+    input  logic signed [          MET_W-1:0]                i_metric_b,
+    input  logic        [          COR_W-1:0]                i_corr_b,
+    input  logic signed [           BR_W-1:0]                i_branch_b,
+    input  logic                                             i_valid_b,
+    input  logic signed [          MET_W-1:0]                i_ref,
+    input  logic        [MAXSTAR_ENTRIES-1:0][MAXSTAR_W-1:0] i_table,
+    output logic signed [          MET_W-1:0]                o_metric,
+    output logic        [          COR_W-1:0]                o_corr
+);
+
+  logic signed [SUM_W-1:0] sum_a;
+  logic signed [SUM_W-1:0] sum_b;
+  logic signed [SUM_W-1:0] best;
+  logic signed [SUM_W-1:0] diff;
+  logic        [SUM_W-1:0] gap;
+  logic        [      2:0] index;
+
+  // Sum metric, late correction, branch and normalization
+  assign sum_a = SUM_W'(i_metric_a) + SUM_W'(signed'({1'b0, i_corr_a})) + SUM_W'(i_branch_a) -
+      SUM_W'(i_ref);
+  assign sum_b = SUM_W'(i_metric_b) + SUM_W'(signed'({1'b0, i_corr_b})) + SUM_W'(i_branch_b) -
+      SUM_W'(i_ref);
+
+  // Compare and select
+  assign diff = sum_a - sum_b;
+  assign gap = (diff[SUM_W-1] ? SUM_W'(-diff) : SUM_W'(diff)) >> 1;
+  assign index = (gap > SUM_W'(7)) ? 3'd7 : gap[2:0];
+
+  always_comb begin
+    if (i_valid_a && i_valid_b) begin
+      best = diff[SUM_W-1] ? sum_b : sum_a;
+    end else if (i_valid_a) begin
+      best = sum_a;
+    end else begin
+      best = sum_b;
+    end
+  end
+
+  // Saturate and look up the correction
+  always_comb begin
+    if (!i_valid_a && !i_valid_b) begin
+      o_metric = MET_MIN;
+    end else if (best > SUM_W'(MET_MAX)) begin
+      o_metric = MET_MAX;
+    end else if (best < SUM_W'(MET_MIN)) begin
+      o_metric = MET_MIN;
+    end else begin
+      o_metric = best[MET_W-1:0];
+    end
+  end
+
+  assign o_corr = (MAXSTAR_EN && i_valid_a && i_valid_b) ? i_table[index] : '0;
+
+endmodule
