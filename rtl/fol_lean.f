@@ -1,5 +1,6 @@
 rtl/fol_pkg.sv
 rtl/fol_spill_pkg.sv
+rtl/fol_mf_pkg.sv
 rtl/fol_siso_pkg.sv
 rtl/fol_jobq_pkg.sv
 rtl/fol_ilv_pkg.sv
@@ -15,6 +16,8 @@ rtl/fol_regs.sv
 rtl/fol_ingress.sv
 rtl/fol_acq.sv
 rtl/fol_sync.sv
+rtl/fol_div.sv
+rtl/fol_mf_scale.sv
 rtl/fol_mf.sv
 rtl/fol_spill_wr.sv
 rtl/fol_spill.sv

@@ -1,0 +1,490 @@
+Fade compensation and matched filter
+------------------------------------
+
+fol_fade and fol_mf turn the interpolants of fol_sync into one 6-bit channel
+LLR per spilled symbol. fol_fade estimates the complex channel gain from the
+lead group and the pilot groups and multiplies every interpolant by the
+conjugate of its current estimate, the premultiply form of the adaptive
+matched filter in the thesis "Reduced-Complexity Coded GMSK Systems Using
+Iterative Decoding", section 5.2.4. fol_mf runs a 16-tap filter with the
+coefficients you load into ``MF_COEF``, rotates each symbol onto the real
+axis, checks the detection at the end of the lead group, estimates the SNR
+and scales the soft values to LLRs. It also writes the carrier and timing
+error terms that fol_sync uses.
+
+fol_fade exists only in the default build (``FADE_EN = 1``). Without it,
+fol_mf takes fol_sync's token directly, and nothing in fol_mf reads the fade
+slice.
+
+The notation is that of the acquisition and synchronization section:
+integers throughout, ``>>`` an arithmetic right shift (rounding toward minus
+infinity), ``sat_n(v)`` a clamp to the n-bit two's-complement range and
+``clamp(v, lo, hi)`` a clamp to [lo, hi]. Pattern bits follow the burst
+format, so lead(i) and pilot(i) below are +1 when bit i of the profile's
+lead or pilot pattern is 0 and −1 when it is 1.
+
+Symbol numbering
+~~~~~~~~~~~~~~~~
+
+Both units count the strobed interpolants of a burst. The count s is the
+``sym_cnt`` field of the record's common part as it arrives at the unit. It
+is 0 at detection, and fol_mf adds 1 for every strobed interpolant. fol_sync
+emits at most one strobed interpolant per slot, so s is the same for every
+interpolant of a slot.
+
+With fol_sync's timing, strobe s is the h0 peak of burst symbol
+b = 22 + LEAD_LEN + s (burst symbols count from the first preamble symbol).
+The last lead symbol is therefore strobe 9, and the first data symbol
+strobe 10. fol_mf's output for strobe s belongs to symbol b − 4, four symbols
+back, so its first data symbol comes out at strobe 14.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Strobe s
+     - Symbol
+     - Use
+   * - 0
+     - lead LEAD_LEN − 10
+     - fade ignores it (partly zero interpolation history), mf fills
+   * - 1 to 8
+     - lead LEAD_LEN − 9 to LEAD_LEN − 2
+     - fade's lead estimate, mf fills up to s = 5
+   * - 9
+     - lead LEAD_LEN − 1
+     - fade starts extrapolating
+   * - 6 to 13 (mf output)
+     - lead LEAD_LEN − 8 to LEAD_LEN − 1
+     - mf SNR statistics from s = 6, error terms from s = 8, verification
+       at s = 13
+   * - 14 + j (mf output)
+     - spilled symbol j
+     - LLR output, j = 0 to S − 1
+
+The quarter-turn rotation of the Laurent symbol of burst symbol b is
+j^(b+1). Both units remove it with the rotation index
+``r = (s + LEAD_LEN + 3) mod 4`` and the map below (the four-symbol delay of
+the filter does not change r).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - r
+     - real part u_re
+     - imaginary part u_im
+   * - 0
+     - v_re
+     - v_im
+   * - 1
+     - v_im
+     - −v_re
+   * - 2
+     - −v_re
+     - −v_im
+   * - 3
+     - −v_im
+     - v_re
+
+For spilled index j (from 0), the segment and position are found by one
+division, ``seg = floor(j/(D + P))`` and ``pos = j − seg·(D + P)``. The
+symbol is a pilot when pos >= D and its pilot index is pos − D. Otherwise it
+is a data symbol with data position ``m = seg·D + pos``. With
+``N = 2·(K + 20)``, a burst spills S = N + P·floor((N − 1)/D) symbols and
+the last one is the data symbol with m = N − 1. Both units compute the
+division in every slot with a shift-and-subtract divider, so no position
+counter is kept in the record.
+
+Interface to fol_sync
+~~~~~~~~~~~~~~~~~~~~~
+
+The units rely on these properties of fol_sync's output, which its section
+defines:
+
+- interpolants alternate between symbol instants and half-symbol instants;
+- ``interp[0]`` is earlier than ``interp[1]``;
+- the first strobe after detection is the peak of lead symbol
+  LEAD_LEN − 10;
+- the noise-free magnitude of an interpolant is about 2,048 at an input
+  level of 512. The scaling below is chosen for that level. At about twice
+  that level the matched-filter history starts to saturate.
+
+fol_mf writes the error terms that fol_sync reads, in the units of the
+fol_sync section (2^-10 cycle and 2^-10 symbol).
+
+Fade compensation
+~~~~~~~~~~~~~~~~~
+
+fol_fade runs when the token is valid, ``is_reset`` is clear, ``mode`` is
+``MODE_VERIFY`` or ``MODE_TRACK`` and ``interp_cnt`` is not 0. Otherwise it
+passes the token unchanged. It changes only ``interp[0]`` and ``interp[1]``
+of the token and its own slice of the record.
+
+**State.** The fade slice holds the gain estimate g (13-bit signed real and
+imaginary parts), the slope (7-bit signed parts, in units of one LSB of g
+per symbol) and the group accumulator a (12-bit signed parts). The idle
+slice (all 0) is the state at detection.
+
+**Per interpolant.** For k = 0, then k = 1 if ``interp_cnt`` is 2, with
+x = ``interp[k]`` as received:
+
+1. Premultiply with the current g:
+
+   ``interp[k].re = sat_16((g_re·x_re + g_im·x_im + 512) >> 10)``
+
+   ``interp[k].im = sat_16((g_re·x_im − g_im·x_re + 512) >> 10)``
+
+2. If bit k of ``interp_strobe`` is set, run the strobe update below on the
+   received x. An interpolant after the strobe in the same slot is
+   premultiplied with the updated g.
+
+**Strobe update.** Let v = x rotated by index r (table above) and
+``q = clamp((v + 64) >> 7, −63, 63)`` for each part. The strobe is an
+interior symbol when its own sign and both neighbours' signs are known from
+a pattern:
+
+- strobes 1 to 8 are interior lead symbols. The lead index is
+  l = LEAD_LEN − 10 + s, the signs are c = lead(l) and
+  e = lead(l + 1) − lead(l − 1), and the count is n = s;
+- from strobe 10 on, j = s − 10 is split as above. The strobe is an
+  interior pilot when pos >= D, (seg + 1)·D < N and the pilot index
+  i = pos − D lies in 1 to P − 2. Then c = pilot(i),
+  e = pilot(i + 1) − pilot(i − 1) and n = i;
+- every other strobe is not interior.
+
+At an interior strobe the correlation with the pilot waveform, whose
+neighbour terms are approximated by a quarter of the main term, is added:
+
+``a_re = sat_12(a_re + c·q_re + (e/2)·(q_im >> 1))``
+
+``a_im = sat_12(a_im + c·q_im − (e/2)·(q_re >> 1))``
+
+where e/2 is −1, 0 or +1. The group estimate of the n interior symbols so
+far is ``G = sat_13((a·RECIP(n) + 32) >> 6)`` per part, with
+RECIP(n) = round(4096/n):
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+   * - RECIP(n)
+     - 4096
+     - 2048
+     - 1365
+     - 1024
+     - 819
+     - 683
+     - 585
+     - 512
+     - 455
+     - 410
+     - 372
+     - 341
+     - 315
+     - 293
+
+The estimate then moves as follows, after the accumulation:
+
+- strobe 0: nothing changes;
+- strobes 1 to 8: g = G and slope = 0, so the lead samples are compensated
+  with the running lead estimate. At strobe 8 the accumulator is cleared
+  after use, and G seeds the estimate;
+- from strobe 9 on, the prediction is ``h = sat_13(g + slope)`` per part.
+  At an interior pilot with i = P − 2, the last interior symbol of the
+  group, ``slope = clamp(slope + ((G − h) >> fade_shift), −Smax, Smax)``,
+  g = G and the accumulator is cleared, with
+  ``Smax = min(fade_slope_max, 63)``. At every other strobe g = h.
+
+The slope update is the line through the two most recent group estimates
+when the group spacing D + P equals 2^fade_shift symbols, and a smoothed
+version of it otherwise. Set ``fade_shift`` to the nearest power of two of
+D + P. The line is drawn on the real and imaginary parts, so it follows a
+fade well while the estimate turns by less than about 0.3 rad from one
+group to the next. A faster rotation, such as a residual frequency offset
+of 0.002 cycle per symbol at a spacing of 64 symbols, leaves phase errors of
+several tenths of a radian, and the carrier loop of fol_sync must remove it.
+Until the first pilot group ends, the estimate stays on the lead estimate
+with a slope of 0. With ``fade_slope_max`` = 0, g is held constant between
+pilot groups. Profiles with P below 3 have no interior pilot symbols, so g
+stays on the lead estimate.
+
+A gain estimate of exactly 0 + 0j, which is what the idle slice holds until
+strobe 1, is replaced by 1024 + 0j in step 1, so those interpolants pass
+through unchanged. fol_acq's phase estimate has already turned the signal
+near the real axis, and 1024 is close to the nominal g.
+
+At a nominal interpolant level of 2,048, g is about 1,100 and the
+premultiplied interpolant about 2,200, so fol_mf sees about the same level
+with and without the stage. The output level follows |g|², which is the
+weighting of the premultiply form. The fixed LLR scale of a burst then stays
+right while the amplitude fades.
+
+Matched filter
+~~~~~~~~~~~~~~
+
+fol_mf runs when the token is valid, ``is_reset`` is clear, ``mode`` is
+``MODE_VERIFY`` or ``MODE_TRACK`` and ``interp_cnt`` is not 0. Otherwise it
+passes the token and record unchanged and sets its token outputs to 0.
+
+**History.** Each interpolant x enters a 16-entry window as
+``w = clamp((x + 128) >> 8, −15, 15)`` per part. w(0) is the newest entry
+and w(k) the k-th before it. The record keeps the 15 newest entries between
+slots, and the idle slice (all 0) is an empty history. The entries have
+5-bit parts because the matched-filter slice of the record holds 15 of them
+in 150 bits. A signal at the nominal level gives entries of about 8. Interpolants are
+entered in order, and the filter output is formed right after the strobed
+interpolant is entered, before a later interpolant of the same slot.
+
+**Filter and rotation.** With c(k) = ``mf_coef[k]`` as a 12-bit signed
+value,
+
+``z = sum over k = 0..15 of c(k)·w(k)`` (complex, both parts alike),
+
+so c(8) meets the peak of the output symbol. z is rotated by index r into
+(u_re, u_im), and
+
+``y = sat_10((u_re + 256) >> 9)``, ``Q = sat_10((u_im + 256) >> 9)``.
+
+The default table is c(k) = round(2047·h0(k/2 − 4)/h0(0)) for k = 0 to 15,
+with h0 the Laurent main pulse for BT 0.3 and L = 3 centred on its peak
+(section 3.1.1 of the thesis), which gives 0, 0, 0, 0, 0, 72, 598, 1586,
+2047, 1586, 598, 72, 0, 0, 0, 0 to within a unit or two. The model generates
+the exact table. A symbol without noise then gives d·y of about 70 at the
+nominal level, varying by about 10% with the neighbouring symbols.
+
+**Output schedule.** Strobes 0 to 5 only fill the window. Every strobe s from
+6 on produces y and Q for its output symbol. Its decision d is the known
+sign (lead(LEAD_LEN − 14 + s) for s = 6 to 13, pilot(i) at a pilot) or, at a
+data symbol, +1 when y >= 0 and −1 otherwise.
+
+**Scale.** The SNR statistics are amp (12-bit signed, 1/4 of a y unit) and
+pow (18-bit unsigned, y² units). For the strobe's LLR they are used as read
+from the record, before this symbol's own update:
+
+- ``I = min(floor(2^20/amp), 65535)`` when amp > 0, else 0;
+- ``V = max(16·pow − amp², 1)``;
+- ``M1 = min(floor(amp·2^15/V), 65535)`` when amp > 0, else 0;
+- ``M2 = (C·I) >> 8``, where C = ``llr_scale_max`` (1/4 LLR units), or 255
+  when the register is 0;
+- ``M = min(M1, M2)``.
+
+M is the LLR per unit of y with 12 fraction bits. M1 alone would give
+L = 2·amp_y·y/var_y, and M2 caps the nominal symbol amplitude at C/4 LLR.
+For spilled symbols the token then carries:
+
+- ``llr = clamp((y·M + 2048) >> 12, −31, 31)``;
+- ``llr_scale = min((M·amp + 2048) >> 12, 255)``, the nominal symbol
+  amplitude in 1/4 LLR units;
+- ``snr_est = min((M1·amp) >> 7, 65535)``, amp_y²/var_y of y with 8
+  fraction bits;
+- ``isi_w = (llr_scale·29 + 1024) >> 11``.
+
+``isi_w`` is the ISI weight W of the decoder's branch metric
+L(n)·p(n) + W·p(n)·p(n−2) + A(n)·α(n), in its metric units (half an LLR
+step). It is 0.057·llr_scale/4 rounded, the ISI term of section 3.3.1 of the
+thesis (R2/R0 = 0.057) taken at the nominal amplitude in LLR units. It is
+never negative and reaches 4 at most.
+
+The cap is there because the metric weighs W against the clipped L. At
+Es/N0 = 20 dB the uncapped nominal LLR is near 400, and a W built from it
+(about 23 metric units) outweighs the clipped L = 31 in every symbol whose
+neighbours p(n−2) and p(n+2) are both opposite to p(n), so the inner
+trellis would prefer the wrong sign. With the cap, the nominal amplitude
+stays inside the 6-bit range and W follows the capped scale. Set
+``llr_scale_max`` to 96 (24 LLR). Symbols above the cap then clip only when
+noise pushes them there, and W is 1.
+
+**Statistics update.** At every output strobe (s >= 6), after the LLR, with
+``k = s − 5``, ``sh = min(snr_shift, floor(log2(k)))`` and the rounding term
+``h = 2^(sh−1)`` (0 when sh is 0):
+
+``amp = sat_12(amp + ((4·d·y − amp + h) >> sh))``
+
+``pow = clamp(pow + ((y² − pow + h) >> sh), 0, 2^18 − 1)``
+
+The first output strobe therefore loads the statistics, and the shift grows
+to ``snr_shift`` as symbols accumulate. A ``snr_shift`` of 6, which averages
+over about 100 symbols, keeps the scale steady through a burst. The rounding term matters: without
+it amp settles about 2^(sh−1) units low, and because the variance is the
+small difference 16·pow − amp², the SNR estimate at high SNR would come out
+several times too low.
+
+**Error terms.** From strobe 8 on, every output strobe writes error terms
+for the previous output symbol, with Q' and d' its stored Q and decision and
+d'' the decision before that (the stored values at strobe 8 come from strobes
+6 and 7):
+
+- ``R1 = (amp·131 + 512) >> 10`` from amp as read, the neighbour term of Q
+  (R1/R0 = 0.512);
+- ``err_carrier = sat_10((d'·(Q' − R1·(d − d''))·I·652 + 2^19) >> 20)``;
+- ``err_timing = sat_10(−((Q'·(d + d'')·I·1459 + 2^19) >> 20))``;
+- ``err_valid = 1``.
+
+652 converts Q/amp to 2^-10 cycle, and 1459 converts the quadrature
+early-late term to 2^-10 symbol with the slope of the h0 autocorrelation at
+one symbol (0.70 R0). A strobe that writes no error terms leaves the three
+fields as they are. The burst end and a failed verification clear them
+instead, as described below. With fol_fade present the gain estimate
+removes most of the phase error before the filter, so the carrier loop sees
+only what the estimate leaves.
+
+Then Q' = Q, d'' = d' and d' = d are stored.
+
+Verification and burst end
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At strobe 13, after the statistics update, the detection is verified against
+the profile's ``verify_thr``. It passes when amp > 0 and
+
+``amp²·4096 >= verify_thr·pow``,
+
+that is when the squared correlation coefficient of the last eight lead
+symbols with their known signs, amp_y²/pow_y, is at least
+``verify_thr``/65536.
+
+- On a pass, the token carries ``verify_pass`` and the record
+  ``mode = MODE_TRACK``.
+- On a failure, the token carries ``verify_fail``, ``o_evt_false_alarm``
+  pulses for one cycle in the slot (fol_regs counts it), and the record
+  gets
+  ``mode = MODE_SEARCH``, ``hold = 0``, ``sym_cnt = 0``, ``err_carrier = 0``,
+  ``err_timing = 0`` and ``err_valid = 0``. No symbol of the burst has been
+  output, so no job exists.
+
+From strobe 14 on, each output strobe gives a spilled symbol with
+``sym_valid = 1`` and ``sym_idx = s − 14``. The last one (data position
+N − 1) also carries ``sym_last``, and in the same slot the record gets
+``mode = MODE_SEARCH``, ``hold = 0``, ``seq = seq + 1`` (mod 2^16),
+``sym_cnt = 0`` and cleared error terms. The record's seq on the
+``sym_last`` token is therefore the count of bursts the channel has
+finished, this one included, which fol_spill writes into the header. The
+channel searches again from the next slot. ``MODE_GUARD`` is not used, since
+the guard and the preamble of the next burst leave acquisition time to fill
+its history.
+
+fol_mf changes only its own slice of the view at these transitions. The
+sync slice's marker bit makes the next search start from a clean search
+view, and fol_acq clears the fade and matched-filter slices at the next
+detection.
+
+Token and record fields
+~~~~~~~~~~~~~~~~~~~~~~~
+
+fol_mf writes ``sym_valid``, ``llr``, ``sym_idx``, ``sym_last``,
+``verify_pass``, ``verify_fail``, ``snr_est``, ``isi_w`` and ``llr_scale``
+in every token. They are 0 except in the slot that produces a spilled symbol
+(or the verification flags at strobe 13). It writes ``mode``, ``hold``,
+``seq``, ``sym_cnt``, ``err_carrier``, ``err_timing``, ``err_valid`` and its
+slice of the record. fol_fade writes only the interpolants of the token and
+its own slice, and reads ``sym_cnt``.
+
+The matched-filter slice is track-view bits 191:0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Field
+     - Bits
+     - Content
+   * - hist[14:0]
+     - 191:42
+     - the 15 newest window entries after the slot, hist[0] newest at bits
+       51:42, each 5-bit real part over 5-bit imaginary part
+   * - amp
+     - 41:30
+     - signed, 1/4 y unit
+   * - pow
+     - 29:12
+     - unsigned, y² units
+   * - q_prev
+     - 11:2
+     - Q of the last output symbol, signed
+   * - d_prev
+     - 1
+     - decision of the last output symbol, 1 for −1
+   * - d_prev2
+     - 0
+     - decision of the one before it, 1 for −1
+
+The fade slice is track-view bits 255:192:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Field
+     - Bits
+     - Content
+   * - g_re, g_im
+     - 63:38
+     - gain estimate, 13-bit signed each, real part on top
+   * - slope_re, slope_im
+     - 37:24
+     - slope, 7-bit signed each
+   * - acc_re, acc_im
+     - 23:0
+     - group accumulator, 12-bit signed each
+
+Registers used
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Field of ``cfg_t``
+     - Format
+     - Use
+   * - ``mf_coef[k]``
+     - 12-bit signed
+     - filter coefficient k, 0 to 15
+   * - ``snr_shift``
+     - 0 to 15
+     - final averaging shift of the SNR statistics
+   * - ``llr_scale_max``
+     - unsigned, 1/4 LLR
+     - cap C of the nominal symbol amplitude, 0 means 255
+   * - ``fade_shift``
+     - 0 to 15
+     - slope gain, log2 of the pilot-group spacing
+   * - ``fade_slope_max``
+     - unsigned
+     - slope clamp (values above 63 act as 63)
+   * - profile ``k``, ``d``, ``p``, ``lead_len``, ``lead_pat``, ``pilot_pat``
+     -
+     - burst layout of the captured profile
+   * - profile ``verify_thr``
+     - unsigned, 16 fraction bits
+     - verification threshold on the squared correlation coefficient
+
+The profile is ``prof[prof_idx][prof_copy]`` of the record. D must be at
+least 1. The units assume ``LEAD_LEN`` of 10 or more, which the profile
+check's lower limit of 24 ensures. The other fields above are read in
+several cycles of a slot, so change them only while no channel is in verify
+or track mode.
+
+Slot timing
+~~~~~~~~~~~
+
+Both units capture their token on ``i_slot`` and have their output final
+14 cycles later, inside the 20-cycle slot. fol_mf computes the four complex products of one tap group
+per cycle, and runs the two scale dividers and the position divider at two
+quotient bits per cycle in parallel with the filter. fol_fade uses one
+complex multiplier for the premultiply, shared by the two interpolants, and
+its own position divider. The results are those of the step order above.
