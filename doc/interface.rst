@@ -98,7 +98,7 @@ first preamble symbol the transmitter's p is +1.
      - 32 symbols
      - ``PREAMBLE`` pattern
    * - Lead group
-     - ``LEAD_LEN`` symbols (profile)
+     - ``LEAD_LEN`` symbols (profile, 24 to 32)
      - lead pattern (profile)
    * - Data segments
      - ``D`` symbols each (profile), the last one shorter if N is not a

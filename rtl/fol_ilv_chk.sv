@@ -17,7 +17,7 @@ module fol_ilv_chk
 
   localparam int MAP_ADDR_W = $clog2(MAP_DEPTH);
   localparam int SPILL_W = SYM_W + 1;
-  localparam int LEAD_MIN = 8;
+  localparam int LEAD_MIN = 24;
 
   typedef enum logic [2:0] {
     CHK_IDLE,

@@ -121,7 +121,7 @@ package fol_regs_pkg;
       k: K_W'(64),
       d: 8'd32,
       p: 5'd4,
-      lead_len: 6'd16,
+      lead_len: 6'd24,
       lead_pat: '0,
       pilot_pat: '0,
       gen0: GEN_W'(5'o23),

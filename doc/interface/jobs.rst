@@ -298,8 +298,9 @@ every one of these holds:
      - the engine's cycle budget with pilots
    * - P ≤ 16
      - the pilot pattern has 16 symbols
-   * - 8 ≤ LEAD_LEN ≤ 32
-     - the burst format, and the lead pattern has 32 symbols
+   * - 24 ≤ LEAD_LEN ≤ 32
+     - acquisition checks the lead symbols before the last eight, and the
+       lead pattern has 32 symbols
    * - iteration limit ≥ 1
      - a job must run at least one iteration
    * - f1 < N and f2 < N

@@ -505,7 +505,9 @@ N = 2(K + 20):
 
 * 64 ≤ K ≤ 1,024 and K is a multiple of 8;
 * f1 < N and f2 < N;
-* D ≥ 8·P;
+* 1 ≤ D and D ≥ 8·P, and P ≤ 16;
+* 24 ≤ LEAD_LEN ≤ 32;
+* the iteration limit is at least 1;
 * the spilled stream, N + P·(⌈N/D⌉ - 1) symbols, is at most 2,352 long;
 * π(j) = (f1·j + f2·j²) mod N is a bijection on 0 to N - 1.
 
@@ -537,7 +539,7 @@ profile below, and ``prof_cur`` is 0.
      - 32, 4
      - 5 pilot groups, 188 spilled symbols
    * - LEAD_LEN
-     - 16
+     - 24
      -
    * - lead and pilot patterns
      - 0

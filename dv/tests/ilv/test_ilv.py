@@ -11,7 +11,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from common import runner
 
 WATCHDOG_CYCLES = 200_000
-LEGAL_LEAD = 16
+LEGAL_LEAD = 24
 LEGAL_ITER = 6
 
 
@@ -50,7 +50,7 @@ def profile_ok(k, d, p, lead, f1, f2, iters):
         return False
     if d < 1 or d < 8 * p or p > 16:
         return False
-    if not (8 <= lead <= 32) or iters < 1:
+    if not (24 <= lead <= 32) or iters < 1:
         return False
     n = coded_len(k)
     if f1 >= n or f2 >= n:
@@ -371,25 +371,25 @@ async def commit_check(dut):
     f1_64, f2_64 = legal_coefficients(64, rng)
     f1_1024, f2_1024 = legal_coefficients(1024, rng)
     cases = [
-        ("legal K = 64", 64, 40, 5, 16, f1_64, f2_64, 6),
+        ("legal K = 64", 64, 40, 5, 24, f1_64, f2_64, 6),
         ("legal K = 1024", 1024, 128, 16, 32, f1_1024, f2_1024, 15),
-        ("legal K = 1024, D = 8, P = 1", 1024, 8, 1, 8, f1_1024, f2_1024, 1),
-        ("legal K = 1024, D = 1, no pilots", 1024, 1, 0, 8, f1_1024, f2_1024, 1),
-        ("K below 64", 56, 40, 5, 16, 1, 28, 6),
-        ("K above 1024", 1032, 40, 5, 16, 1, 2, 6),
-        ("K not a multiple of 8", 100, 40, 5, 16, 1, 240, 6),
-        ("D = 0", 64, 0, 0, 16, f1_64, f2_64, 6),
-        ("D below 8 P", 64, 39, 5, 16, f1_64, f2_64, 6),
-        ("P above 16", 1024, 255, 17, 16, f1_1024, f2_1024, 6),
-        ("LEAD_LEN below 8", 64, 40, 5, 7, f1_64, f2_64, 6),
+        ("legal K = 1024, D = 8, P = 1", 1024, 8, 1, 24, f1_1024, f2_1024, 1),
+        ("legal K = 1024, D = 1, no pilots", 1024, 1, 0, 24, f1_1024, f2_1024, 1),
+        ("K below 64", 56, 40, 5, 24, 1, 28, 6),
+        ("K above 1024", 1032, 40, 5, 24, 1, 2, 6),
+        ("K not a multiple of 8", 100, 40, 5, 24, 1, 240, 6),
+        ("D = 0", 64, 0, 0, 24, f1_64, f2_64, 6),
+        ("D below 8 P", 64, 39, 5, 24, f1_64, f2_64, 6),
+        ("P above 16", 1024, 255, 17, 24, f1_1024, f2_1024, 6),
+        ("LEAD_LEN below 24", 64, 40, 5, 23, f1_64, f2_64, 6),
         ("LEAD_LEN above 32", 64, 40, 5, 33, f1_64, f2_64, 6),
-        ("iteration limit 0", 64, 40, 5, 16, f1_64, f2_64, 0),
-        ("f1 = N", 64, 40, 5, 16, 168, f2_64, 6),
-        ("f1 = 255, f2 = 84 at N = 168", 64, 40, 5, 16, 255, 84, 6),
-        ("f2 = N", 64, 40, 5, 16, f1_64, 168, 6),
-        ("not a bijection, f2 = 0, f1 even", 64, 40, 5, 16, 2, 0, 6),
-        ("not a bijection, f2 missing a prime of N", 1024, 128, 16, 16, f1_1024, 2, 6),
-        ("not a bijection, f1 = 0", 512, 64, 8, 16, 0, 2 * 3 * 11 * 1, 6),
+        ("iteration limit 0", 64, 40, 5, 24, f1_64, f2_64, 0),
+        ("f1 = N", 64, 40, 5, 24, 168, f2_64, 6),
+        ("f1 = 255, f2 = 84 at N = 168", 64, 40, 5, 24, 255, 84, 6),
+        ("f2 = N", 64, 40, 5, 24, f1_64, 168, 6),
+        ("not a bijection, f2 = 0, f1 even", 64, 40, 5, 24, 2, 0, 6),
+        ("not a bijection, f2 missing a prime of N", 1024, 128, 16, 24, f1_1024, 2, 6),
+        ("not a bijection, f1 = 0", 512, 64, 8, 24, 0, 2 * 3 * 11 * 1, 6),
     ]
     # Random sets, mostly non-bijective
     for _ in range(12):

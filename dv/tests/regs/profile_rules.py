@@ -6,7 +6,7 @@ DEFAULT = {
     "k": 64,
     "d": 32,
     "p": 4,
-    "lead_len": 16,
+    "lead_len": 24,
     "lead_pat": 0,
     "pilot_pat": 0,
     "gen0": 0o23,
@@ -48,7 +48,9 @@ def check(prof):
     n = 2 * (k + 20)
     if prof["f1"] >= n or prof["f2"] >= n:
         return False
-    if prof["d"] < 8 * prof["p"]:
+    if prof["d"] < 1 or prof["d"] < 8 * prof["p"] or prof["p"] > 16:
+        return False
+    if not 24 <= prof["lead_len"] <= 32 or prof["iter_limit"] < 1:
         return False
     if spilled_symbols(prof) > MAX_SPILLED:
         return False

@@ -97,7 +97,7 @@ def qpp_profile(rng):
     d = rng.randrange(max(8 * p, 8), 256)
     return dict(
         profile_rules.DEFAULT, k=k, d=d, p=p, f1=f1, f2=f2,
-        lead_len=rng.randrange(8, 33), lead_pat=rng.randrange(1 << 32),
+        lead_len=rng.randrange(24, 33), lead_pat=rng.randrange(1 << 32),
         pilot_pat=rng.randrange(1 << 16), gen0=rng.randrange(32), gen1=rng.randrange(32),
         iter_limit=rng.randrange(1, 16), verify_thr=rng.randrange(1 << 16),
     )
@@ -190,7 +190,8 @@ class Checker:
                 continue
             prof = profile_rules.unpack(int(d.chk_prof.value))
             self.requests.append(prof)
-            delay = 2200 if self.long_once else self.rng.randrange(1, 300)
+            # Stay pending long enough for the test's refused writes that follow
+            delay = 2200 if self.long_once else self.rng.randrange(24, 300)
             self.long_once = False
             for _ in range(delay):
                 await RisingEdge(d.clk)
@@ -221,7 +222,7 @@ async def regs_commit_rules(dut):
             assert cfg_profile(dut, p, c) == profile_rules.DEFAULT, f"profile {p} copy {c} at reset"
     assert profile_rules.check(profile_rules.DEFAULT), "default profile must be legal"
 
-    for trial in range(36):
+    for trial in range(48):
         p = rng.randrange(8)
         prof = qpp_profile(rng) if rng.random() < 0.5 else broken_profile(rng)
         for word, value in profile_rules.encode(prof).items():
