@@ -2,6 +2,8 @@ rtl/fol_pkg.sv
 rtl/fol_spill_pkg.sv
 rtl/fol_mf_pkg.sv
 rtl/fol_siso_pkg.sv
+rtl/fol_acq_pkg.sv
+rtl/fol_sync_pkg.sv
 rtl/fol_jobq_pkg.sv
 rtl/fol_ilv_pkg.sv
 rtl/fol_regs_pkg.sv
@@ -14,6 +16,7 @@ rtl/fol_regs_prof.sv
 rtl/fol_regs_cnt.sv
 rtl/fol_regs.sv
 rtl/fol_ingress.sv
+rtl/fol_cordic.sv
 rtl/fol_acq.sv
 rtl/fol_sync.sv
 rtl/fol_div.sv

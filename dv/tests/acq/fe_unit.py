@@ -1,0 +1,156 @@
+"""Slot driver and configuration packing for front-end unit tests."""
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from model import burst as tx
+from model import channel
+from model import frontend as fe
+
+SLOT_CYCLES = 20
+NUM_CH = 128
+PROF_FIELDS = [
+    ("k", 11), ("d", 8), ("p", 5), ("lead_len", 6), ("lead_pat", 32), ("pilot_pat", 16),
+    ("gen0", 5), ("gen1", 5), ("f1", 12), ("f2", 12), ("iter_limit", 4), ("verify_thr", 16),
+]
+PROF_W = sum(w for _, w in PROF_FIELDS)
+
+# cfg_t members, first member first, as declared in fol_pkg
+CFG_FIELDS = [
+    ("enable", 1), ("quiesce", 1), ("ch_enable", NUM_CH), ("ch_profile", NUM_CH * 3),
+    ("preamble", 32), ("acq_ref", 64 * 8), ("acq_thr", 16), ("noise_shift", 4),
+    ("mf_coef", 16 * 12), ("maxstar", 8 * 4), ("carrier_kp", 4), ("carrier_ki", 4),
+    ("carrier_kr", 4), ("timing_kp", 4), ("timing_ki", 4), ("doppler_rate_max", 16),
+    ("fade_shift", 4), ("fade_slope_max", 16), ("snr_shift", 4), ("llr_scale_max", 8),
+    ("ring_base", 40), ("ring_size", 9), ("payload_base", 40), ("status_base", 40),
+    ("comp_base", 40), ("comp_log2", 4), ("comp_tail", 16),
+    ("prof", 8 * 2 * PROF_W), ("prof_cur", 8),
+]
+
+
+def _pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
+    return word
+
+
+def pack_cfg(cfg):
+    """cfg_t word of a model Config."""
+    acq_ref = 0
+    for k, (re, im) in enumerate(cfg.acq_ref):
+        acq_ref |= (((im & 0xF) << 4) | (re & 0xF)) << (8 * k)
+    ch_profile = 0
+    for ch, index in enumerate(cfg.ch_profile):
+        ch_profile |= (index & 7) << (3 * ch)
+    ch_enable = 0
+    for ch, bit in enumerate(cfg.ch_enable):
+        ch_enable |= (bit & 1) << ch
+    prof = 0
+    for index in range(8):
+        for copy in range(2):
+            p = cfg.prof[index][copy]
+            word = _pack(PROF_FIELDS, {name: getattr(p, name) for name, _ in PROF_FIELDS})
+            prof |= word << ((2 * index + copy) * PROF_W)
+    prof_cur = 0
+    for index, copy in enumerate(cfg.prof_cur):
+        prof_cur |= (copy & 1) << index
+    values = {
+        "enable": cfg.enable, "ch_enable": ch_enable, "ch_profile": ch_profile,
+        "preamble": cfg.preamble, "acq_ref": acq_ref, "acq_thr": cfg.acq_thr,
+        "noise_shift": cfg.noise_shift, "carrier_kp": cfg.carrier_kp, "carrier_ki": cfg.carrier_ki,
+        "carrier_kr": cfg.carrier_kr, "timing_kp": cfg.timing_kp, "timing_ki": cfg.timing_ki,
+        "doppler_rate_max": cfg.doppler_rate_max, "prof": prof, "prof_cur": prof_cur,
+    }
+    return _pack(CFG_FIELDS, values)
+
+
+def unit_config(lead_len=24, **changes):
+    """Model configuration with every profile at the given lead length."""
+    profile = tx.with_profile(tx.DEFAULT_PROFILE, lead_len=lead_len)
+    cfg = fe.Config(prof=[[profile, profile] for _ in range(8)])
+    for name, value in changes.items():
+        setattr(cfg, name, value)
+    return cfg
+
+
+class SlotDriver:
+    """Drives one token per 20-cycle slot into a stage and reads its output token."""
+
+    def __init__(self, dut, cfg):
+        self.dut = dut
+        self.cfg = cfg
+        self.detects = 0
+        self.holds = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        dut.i_rst_n.value = 0
+        dut.i_slot.value = 0
+        dut.i_tok.value = 0
+        dut.i_cfg.value = pack_cfg(self.cfg)
+        for _ in range(4):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        for _ in range(SLOT_CYCLES):
+            await RisingEdge(dut.i_clk)
+
+    def set_cfg(self, cfg):
+        self.cfg = cfg
+        self.dut.i_cfg.value = pack_cfg(cfg)
+
+    async def slot(self, tok):
+        """Run one slot with tok and return the output token."""
+        dut = self.dut
+        dut.i_tok.value = fe.pack_token(tok)
+        dut.i_slot.value = 1
+        await RisingEdge(dut.i_clk)
+        dut.i_slot.value = 0
+        await ClockCycles(dut.i_clk, SLOT_CYCLES - 2)
+        if hasattr(dut, "o_evt_detect"):
+            await ReadOnly()
+            if int(dut.o_evt_detect.value):
+                self.detects += 1
+                self.holds.append((int(dut.o_hold_acq_valid.value), int(dut.o_hold_acq_prof.value),
+                                   int(dut.o_hold_acq_copy.value)))
+        await RisingEdge(dut.i_clk)
+        return fe.unpack_token(int(dut.o_tok.value))
+
+
+def token_diff(got, want):
+    """Names of the fe_tok_t fields where two tokens differ."""
+    names = [m[0] for m in fe.TOKEN_MEMBERS]
+    got_v = fe.TOKEN.unpack(fe.pack_token(got))
+    want_v = fe.TOKEN.unpack(fe.pack_token(want))
+    return [n for n in names if got_v[n] != want_v[n]]
+
+
+def rec_diff(got, want):
+    """Fields of the common part and search view where two records differ."""
+    out = []
+    gc, wc = fe.rec_common(got), fe.rec_common(want)
+    out += [f"common.{k}" for k in gc if gc[k] != wc[k]]
+    gv, wv = fe.SEARCH_VIEW.unpack(fe.rec_view(got)), fe.SEARCH_VIEW.unpack(fe.rec_view(want))
+    out += [f"view.{k}" for k in gv if gv[k] != wv[k]]
+    return out
+
+
+def burst_samples(rng, cfg, num_samples, delay, freq, phase, esn0_db, level=512.0, lead_pat=None,
+                  amplitude=1.0):
+    """12-bit I and Q of one received burst (freq in cycles per symbol)."""
+    profile = cfg.prof[0][0]
+    if lead_pat is not None:
+        profile = tx.with_profile(profile, lead_pat=lead_pat)
+    burst = tx.random_burst(rng, profile, preamble=cfg.preamble)
+    imp = channel.Impairments(delay=delay, phase=phase, freq=freq, amplitude=amplitude,
+                              esn0_db=esn0_db)
+    signal, _ = channel.receive(burst, num_samples, imp, rng)
+    return signal, burst
+
+
+def quantize(signal, level=512.0):
+    re, im = tx.quantize_iq(np.asarray(signal), level)
+    return [(int(a), int(b)) for a, b in zip(re, im)]
