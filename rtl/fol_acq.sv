@@ -618,9 +618,11 @@ module fol_acq
   // Build the output token from the slot input and the result registers,
   // which all hold still from cycle 17 until the next slot has started.
   assign o_tok = tok_next;
-  assign o_hold_acq_valid = detect_r;
-  assign o_hold_acq_prof = prof_idx_r;
-  assign o_hold_acq_copy = prof_copy_r;
+  // Count the holder in the cycle prof_cur is read, so a commit can never
+  // see the copy free after a channel has taken it
+  assign o_hold_acq_valid = (cyc_r == '0) && decide && pass;
+  assign o_hold_acq_prof = prof_sel;
+  assign o_hold_acq_copy = prof_copy_sel;
   assign o_evt_detect = detect_r;
 
 `ifndef SYNTHESIS

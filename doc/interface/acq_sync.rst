@@ -287,8 +287,9 @@ A committed candidate turns the slot's record as follows:
 - ``err_carrier``, ``err_timing`` and ``err_valid`` are cleared;
 - the view becomes the track view with the sync slice below and the fade and
   matched-filter slices all 0;
-- ``o_hold_acq_valid`` (with the same index and copy) and ``o_evt_detect``
-  are asserted for one cycle in the slot.
+- ``o_hold_acq_valid`` (with the same index and copy) is asserted for one
+  cycle in the cycle ``prof_cur`` is read, and ``o_evt_detect`` for one cycle
+  later in the slot.
 
 The peak sample of the candidate, n_p, is the one at which reference sample
 63 met the newest sample, so with no delay it is t = 31.5. The commit slot
@@ -533,8 +534,9 @@ each segment as it completes, and compares the metric with the threshold in
 cycle 11. At a commit the two angles (one CORDIC iteration per cycle, the
 two vectors in parallel) and the 5-bit timing division run from the first
 cycle on the candidate fields read from the record. The output token is
-final from cycle 17, and ``o_hold_acq_valid`` and ``o_evt_detect`` are
-asserted in cycle 18.
+final from cycle 17. ``o_hold_acq_valid`` is asserted in cycle 0, the cycle
+in which ``prof_cur`` is read, so that a commit can never find the copy free
+after a channel has taken it. ``o_evt_detect`` is asserted in cycle 18.
 
 fol_sync updates the loops in cycles 0 and 1, derotates with four
 multipliers in cycles 2 and 3 and runs the Horner steps of the two

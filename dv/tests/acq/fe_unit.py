@@ -109,14 +109,20 @@ class SlotDriver:
         dut.i_slot.value = 1
         await RisingEdge(dut.i_clk)
         dut.i_slot.value = 0
-        await ClockCycles(dut.i_clk, SLOT_CYCLES - 2)
+        holds = []
+        detects = 0
+        for _ in range(SLOT_CYCLES - 1):
+            if hasattr(dut, "o_evt_detect"):
+                await ReadOnly()
+                detects += int(dut.o_evt_detect.value)
+                if int(dut.o_hold_acq_valid.value):
+                    holds.append((1, int(dut.o_hold_acq_prof.value),
+                                  int(dut.o_hold_acq_copy.value)))
+            await RisingEdge(dut.i_clk)
         if hasattr(dut, "o_evt_detect"):
-            await ReadOnly()
-            if int(dut.o_evt_detect.value):
-                self.detects += 1
-                self.holds.append((int(dut.o_hold_acq_valid.value), int(dut.o_hold_acq_prof.value),
-                                   int(dut.o_hold_acq_copy.value)))
-        await RisingEdge(dut.i_clk)
+            assert detects == len(holds) <= 1, f"{detects} detect pulses, holds {holds}"
+            self.detects += detects
+            self.holds.extend(holds)
         return fe.unpack_token(int(dut.o_tok.value))
 
 
