@@ -59,6 +59,7 @@ def run(
     """Build toplevel into build/<build_name> and run test_module against it."""
     build_dir = BUILD / build_name
     runner = get_runner("verilator")
+    print(f"runner: building {toplevel} in {build_dir}", flush=True)
     runner.build(
         sources=[str(_redirect(s)) for s in sources],
         hdl_toplevel=toplevel,
@@ -67,6 +68,7 @@ def run(
         build_args=VERILATOR_ARGS + list(extra_args or []),
         timescale=("1ns", "1ps"),
     )
+    print(f"runner: built {toplevel}", flush=True)
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])}
     env.update(extra_env or {})
     print(f"running {test_module} on {toplevel} in {build_dir}", flush=True)

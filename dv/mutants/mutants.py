@@ -22,7 +22,7 @@ TABLE_NOTE = (
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy of rtl/ "
     "and run against the named test; none of them is ever applied to the product."
 )
-COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "in_ci"]
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "in_ci", "known"]
 
 # Units and the test that must catch a fault in them
 UNIT_TESTS = {
@@ -205,7 +205,10 @@ def run_one(row, python):
     text = log.read_text()
     if result.returncode == 0:
         return row["id"], "survived"
-    if "%Error" in text and "cocotb tests" not in text:
+
+    # A build that never finished is no kill; a failed test, assertion or
+    # watchdog after a finished build is
+    if text.count("runner: building") > text.count("runner: built"):
         return row["id"], "build error"
     return row["id"], "killed"
 
@@ -221,12 +224,19 @@ def run(args):
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = dict(pool.map(lambda row: run_one(row, args.python), rows))
     failed = 0
+    known = 0
     for row in rows:
         verdict = verdicts[row["id"]]
-        print(f"{row['id']} {row['file']}:{row['line']} {verdict}")
-        if verdict != "killed" and row.get("waiver", "") == "":
+        note = row.get("known") or ""
+        print(f"{row['id']} {row['file']}:{row['line']} {verdict}" + (f" ({note})" if note else ""))
+        if verdict == "killed":
+            continue
+        if note and verdict == "survived":
+            known += 1
+        else:
             failed += 1
     killed = sum(1 for verdict in verdicts.values() if verdict == "killed")
+    print(f"mutants: {killed} killed, {known} known survivors listed in the table")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
