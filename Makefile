@@ -44,6 +44,15 @@ elab-lean:
 	  hierarchy -check -top fol_top; proc; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
+.PHONY: ram-report synth
+
+ram-report:
+	@mkdir -p $(BUILD)/synth
+	$(PYTHON) syn/ram_report.py --out $(BUILD)/synth/ram_report.txt
+
+synth: ram-report
+	bash syn/synth.sh
+
 test:
 	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -q -rA dv
 

@@ -117,7 +117,10 @@ SRAM budget
 
 Every array of 512 bits or more sits behind a RAM wrapper (single port, or
 one read and one write port, no write mask, like the ASAP7 macros). The
-budget is 160,000 bits counted at logical size.
+budget is 160,000 bits counted at logical size. ``make synth`` lists every
+wrapper instance and fails above the budget. The ring-state word grew from
+the planned 48 bits to 64 to hold the pending slot with the ring pointers,
+and the job queue shrank to 24-bit entries.
 
 .. list-table::
    :header-rows: 1
@@ -137,12 +140,12 @@ budget is 160,000 bits counted at logical size.
      - 24,576
    * - Ring state and pending slots
      - fol_spill
-     - 128 x 48
-     - 6,144
+     - 128 x 64
+     - 8,192
    * - Job queue
      - fol_jobq
-     - 64 x 32
-     - 2,048
+     - 64 x 24
+     - 1,536
    * - Working banks
      - fol_jobq
      - 2 x 2,352 x 6
@@ -166,7 +169,7 @@ budget is 160,000 bits counted at logical size.
    * - Total
      -
      -
-     - 148,160
+     - 149,696
 
 Deviations
 ----------

@@ -14,24 +14,201 @@ module fol_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  // Behavioral array; a read of the address written in the same cycle
-  // returns the old word
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [WIDTH-1:0] rd_data_r;
+`ifdef FOL_ASAP7_MACROS
+  // Arrays above this size go to ASAP7 macros in synthesis
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 
-  always_ff @(posedge i_clk) begin
-    if (i_wr_en) begin
-      mem[i_wr_addr] <= i_wr_data;
+  // Register-file shapes, in the order the RAM report searches them
+  localparam int NUM_SHAPES = 3;
+  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{128, 32, 64};
+  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{64, 46, 64};
+
+  // Pick shape and words per row for the fewest macro bits. The macros
+  // have a bit write mask, so narrow words are packed several to a row,
+  // and only powers of two keep the lane an address slice.
+  function automatic int best_choice(input bit want_fold);
+    int best_shape = 0;
+    int best_fold = 1;
+    longint best_bits = 0;
+    int best_tiles = 0;
+    for (int s = 0; s < NUM_SHAPES; s++) begin
+      for (int fold = 1; fold == 1 || fold * WIDTH <= SHAPE_WIDTH[s]; fold *= 2) begin
+        int rows = ((DEPTH + fold - 1) / fold + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s];
+        int cols = (WIDTH * fold + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s];
+        longint bits = longint'(rows * cols) * SHAPE_DEPTH[s] * SHAPE_WIDTH[s];
+        if ((s == 0 && fold == 1) || bits < best_bits ||
+            (bits == best_bits && rows * cols < best_tiles)) begin
+          best_shape = s;
+          best_fold  = fold;
+          best_bits  = bits;
+          best_tiles = rows * cols;
+        end
+      end
     end
+    return want_fold ? best_fold : best_shape;
+  endfunction
+
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (!USE_MACRO) begin : g_flops
+    // Behavioral array; a read of the address written in the same cycle
+    // returns the old word
+    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem[i_wr_addr] <= i_wr_data;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_data_r <= mem[i_rd_addr];
+      end
+    end
+
+    assign o_rd_data = rd_data_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      rd_data_r <= mem[i_rd_addr];
+`ifdef FOL_ASAP7_MACROS
+  if (USE_MACRO) begin : g_macro
+    localparam int SHAPE = best_choice(1'b0);
+    localparam int FOLD = best_choice(1'b1);
+    localparam int LANE_W = $clog2(FOLD);
+    localparam int M_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int M_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int M_ADDR_W = $clog2(M_DEPTH);
+    localparam int LINE_W = FOLD * WIDTH;
+    localparam int ROWS = ((DEPTH + FOLD - 1) / FOLD + M_DEPTH - 1) / M_DEPTH;
+    localparam int COLS = (LINE_W + M_WIDTH - 1) / M_WIDTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int LINE_ADDR_W = (ADDR_W > LANE_W) ? ADDR_W - LANE_W : 1;
+
+    logic [ LINE_ADDR_W-1:0] rd_line;
+    logic [ LINE_ADDR_W-1:0] wr_line;
+    logic [    M_ADDR_W-1:0] macro_rd_addr;
+    logic [    M_ADDR_W-1:0] macro_wr_addr;
+    logic [       ROW_W-1:0] rd_row;
+    logic [       ROW_W-1:0] wr_row;
+    logic [       ROW_W-1:0] rd_row_r;
+    logic [        ROWS-1:0] tile_ren;
+    logic [        ROWS-1:0] tile_wen;
+    logic [COLS*M_WIDTH-1:0] wdata_pad;
+    logic [COLS*M_WIDTH-1:0] wmask_pad;
+    logic [COLS*M_WIDTH-1:0] rdata_pad;
+    logic [     M_WIDTH-1:0] tile_wdata    [COLS];
+    logic [     M_WIDTH-1:0] tile_wmask    [COLS];
+    logic [     M_WIDTH-1:0] tile_rdata    [ROWS] [COLS];
+    logic [       WIDTH-1:0] lane_data     [FOLD];
+
+    // Split addresses into line and lane
+    assign rd_line = LINE_ADDR_W'(i_rd_addr >> LANE_W);
+    assign wr_line = LINE_ADDR_W'(i_wr_addr >> LANE_W);
+    assign macro_rd_addr = M_ADDR_W'({{M_ADDR_W{1'b0}}, rd_line});
+    assign macro_wr_addr = M_ADDR_W'({{M_ADDR_W{1'b0}}, wr_line});
+    if (ROWS > 1) begin : g_row
+      assign rd_row = ROW_W'(rd_line >> M_ADDR_W);
+      assign wr_row = ROW_W'(wr_line >> M_ADDR_W);
+    end else begin : g_one_row
+      assign rd_row = '0;
+      assign wr_row = '0;
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_en
+      assign tile_ren[r] = i_rd_en && (rd_row == ROW_W'(r));
+      assign tile_wen[r] = i_wr_en && (wr_row == ROW_W'(r));
+    end
+
+    // Copy the word to every lane and mask all but its own
+    for (genvar l = 0; l < FOLD; l++) begin : g_lane
+      if (FOLD > 1) begin : g_sel
+        assign wmask_pad[l*WIDTH+:WIDTH] = {WIDTH{i_wr_addr[LANE_W-1:0] == LANE_W'(l)}};
+      end else begin : g_all
+        assign wmask_pad[l*WIDTH+:WIDTH] = '1;
+      end
+      assign wdata_pad[l*WIDTH+:WIDTH] = i_wr_data;
+      assign lane_data[l] = rdata_pad[l*WIDTH+:WIDTH];
+    end
+    if (COLS * M_WIDTH > LINE_W) begin : g_pad
+      assign wdata_pad[COLS*M_WIDTH-1:LINE_W] = '0;
+      assign wmask_pad[COLS*M_WIDTH-1:LINE_W] = '0;
+    end
+
+    for (genvar c = 0; c < COLS; c++) begin : g_col
+      assign tile_wdata[c] = wdata_pad[c*M_WIDTH+:M_WIDTH];
+      assign tile_wmask[c] = wmask_pad[c*M_WIDTH+:M_WIDTH];
+      assign rdata_pad[c*M_WIDTH+:M_WIDTH] = tile_rdata[rd_row_r][c];
+    end
+
+    // Hold the row and lane of the last read for the output select
+    if (FOLD > 1) begin : g_lane_sel
+      logic [LANE_W-1:0] rd_lane_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en) begin
+          rd_lane_r <= i_rd_addr[LANE_W-1:0];
+        end
+      end
+
+      assign o_rd_data = lane_data[rd_lane_r];
+    end else begin : g_one_lane
+      assign o_rd_data = lane_data[0];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_row_r <= rd_row;
+      end
+    end
+
+    // Tile the macros
+    for (genvar r = 0; r < ROWS; r++) begin : g_tile_row
+      for (genvar c = 0; c < COLS; c++) begin : g_tile_col
+        if (SHAPE == 0) begin : g_fakeregfile_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (i_clk),
+              .ren_in   (tile_ren[r]),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(tile_rdata[r][c]),
+              .wclk     (i_clk),
+              .wen_in   (tile_wen[r]),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (tile_wdata[c]),
+              .wmask_in (tile_wmask[c])
+          );
+        end else if (SHAPE == 1) begin : g_fakeregfile_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (i_clk),
+              .ren_in   (tile_ren[r]),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(tile_rdata[r][c]),
+              .wclk     (i_clk),
+              .wen_in   (tile_wen[r]),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (tile_wdata[c]),
+              .wmask_in (tile_wmask[c])
+          );
+        end else if (SHAPE == 2) begin : g_fakeregfile_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (i_clk),
+              .ren_in   (tile_ren[r]),
+              .raddr_in (macro_rd_addr),
+              .rdata_out(tile_rdata[r][c]),
+              .wclk     (i_clk),
+              .wen_in   (tile_wen[r]),
+              .waddr_in (macro_wr_addr),
+              .wdata_in (tile_wdata[c]),
+              .wmask_in (tile_wmask[c])
+          );
+        end
+      end
     end
   end
-
-  assign o_rd_data = rd_data_r;
+`endif
 
 `ifndef SYNTHESIS
   a_rd_range :

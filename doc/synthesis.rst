@@ -1,0 +1,462 @@
+Synthesis
+=========
+
+Foligno-RX is synthesized for ASAP7 with the stock OpenROAD-flow-scripts
+(ORFS) at 320 MHz, one clock of 3,125 ps. Every RAM wrapper above 4,096 bits
+is mapped to the platform's memory macros, and everything else becomes
+standard cells. ``make synth`` first takes the RAM inventory of both builds
+against the 160,000-bit SRAM budget. It then synthesizes the default build and
+the lean build (``FADE_EN = 0``, ``MAXSTAR_EN = 0``) and reports standard-cell
+area and the worst setup paths of every unit at the slow corner. The target
+fails if the budget is exceeded, if a flop array of 512 bits or more sits
+outside the wrappers, if any setup slack is negative, or if a tool or report
+does not finish.
+
+Running the flow
+----------------
+
+You need Yosys with ``read_slang``, OpenROAD, Python 3 and an ORFS checkout
+with the ASAP7 platform, named by ``FLOW_HOME``.
+
+.. code-block:: text
+
+   make ram-report                  # RAM inventory only, about 30 s
+   make synth                       # inventory, then both builds
+   make synth FOL_BUILDS=default    # inventory, then one build
+
+The two builds are synthesized side by side. Each takes 15 to 17 minutes and
+about 1 GB on one core, most of it in ABC technology mapping. The whole
+design is synthesized in one run, because at about 290,000 cells it is still
+quick enough on an 8-core machine. Every file below is written to
+``build/synth/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``ram_report.txt``
+     - RAM wrapper instances of both builds, logical and macro-rounded bits,
+       budget verdict
+   * - ``area_<build>.txt``
+     - standard-cell count and area and macro area by unit
+   * - ``timing_<build>.txt``
+     - worst setup slack by unit and by instance, the five worst endpoints of
+       every unit, and every failing register with its worst start point
+   * - ``paths_<build>.txt``
+     - the full worst path of every unit
+   * - ``stat_<build>.txt``
+     - the Yosys cell statistics by module
+   * - ``orfs_<build>.log``, ``report_<build>.log``
+     - flow and report logs, with the ORFS work area in ``orfs/``
+
+The flow settings are in ``syn/config.mk``: the slang front end with
+``SYNTH_ARGS = -noabc``, hierarchical synthesis with every module kept so
+that area can be split by unit, the slow corner (WC) for synthesis and both
+WC and BC corners defined for timing. ``make synth`` passes the source tree
+and the build to it, and you can call the flow directly in the same way:
+
+.. code-block:: text
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+     FOL_BUILD=lean WORK_HOME=$PWD/build/synth/orfs synth
+
+Memory macros
+-------------
+
+``fol_ram_sp`` and ``fol_ram_1r1w`` keep their behavioral arrays for
+simulation, lint and ``make elab``. The macro mapping is compiled only when
+``FOL_ASAP7_MACROS`` is defined, and only ``syn/config.mk`` defines it. A
+wrapper of 4,096 bits or less stays in flops in every build.
+
+A single-port wrapper is tiled in depth and width from one ``fakeram`` shape.
+Of the fifteen shapes, the one with the fewest macro bits is used, and among
+equals the one with the fewest macros. The ``fakeram`` macros have no write
+mask, so every word has a row of its own.
+
+A one-read one-write wrapper uses a ``fakeregfile`` shape. These macros have a
+bit write mask, so narrow words are packed several to a row. The word count
+per row is a power of two, so that the lane is an address slice, and a write
+drives only its own lane's mask bits. The shape and packing with the fewest
+macro bits are used. The report script ``syn/ram_report.py`` makes the same
+choice, so its macro column is what the flow instantiates.
+
+Note the following about the mapped wrappers, because the behavioral model
+cannot show them:
+
+- The read data of a tiled wrapper is selected by the tile row and lane
+  registered at the last read. The mapping therefore relies on a macro
+  holding its output until its next read, as the behavioral array does. The
+  platform's placeholder macros define no behavior for this.
+- A read of the word written in the same cycle returns the old word in the
+  behavioral ``fol_ram_1r1w``. The placeholder register file does not define
+  this case either, so a unit must not depend on it.
+- The mapping was checked in simulation against the behavioral wrappers with
+  simple macro models that hold their output, for every shape the design
+  uses and for several other sizes. Those models are not part of the
+  repository. The gate-level test of the synthesized netlist, which belongs
+  to the layout sign-off, has not been run.
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` holds one clock and separate maximum and minimum
+delays on every port. It has no timing exception. The quasi-static profile and
+configuration registers could take multicycle paths, but no path through them
+fails, so none is declared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Constraint
+     - Ports
+     - Value
+   * - Clock ``core_clock``
+     - ``i_clk``
+     - 3,125 ps
+   * - Input delay, maximum
+     - every input but ``i_clk``
+     - 781.25 ps (25%)
+   * - Input delay, minimum
+     - every input but ``i_clk``
+     - 62.5 ps (2%)
+   * - Output delay, maximum
+     - every output
+     - 781.25 ps (25%)
+   * - Output delay, minimum
+     - every output
+     - 0 ps
+
+Timing is taken from the synthesized netlist with ideal clocks, pin loads
+only and no wire parasitics, and the input ports are driven ideally. Layout
+will therefore lose some of the slack shown below. The macro libraries have
+one timing view, which is used at both corners. ``i_rst_n`` is timed like
+any other input. Its paths are listed apart in ``timing_<build>.txt`` so that
+they do not hide the data paths into the same registers.
+
+Results
+-------
+
+RAM inventory
+~~~~~~~~~~~~~
+
+Measured by ``make ram-report`` (and the first step of ``make synth``). The
+default and the lean build have the same RAMs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 27 9 14 9 20 10
+
+   * - Unit
+     - Wrapper instance
+     - Ports
+     - Organization
+     - Bits
+     - Mapping
+     - Bits after rounding
+   * - fol_ingress
+     - ``u_ctx_ram`` channel context
+     - single port
+     - 128 × 512
+     - 65,536
+     - 4 × fakeram7_64x256
+     - 65,536
+   * - fol_spill
+     - ``u_stage_ram`` soft-symbol staging
+     - single port
+     - 256 × 96
+     - 24,576
+     - 3 × fakeram7_256x32
+     - 24,576
+   * - fol_spill
+     - ``u_ring_ram`` ring state and pending slots
+     - single port
+     - 128 × 64
+     - 8,192
+     - 1 × fakeram7_128x64
+     - 8,192
+   * - fol_jobq
+     - ``g_bank[0].u_bank_ram`` working bank
+     - 1R1W
+     - 294 × 48
+     - 14,112
+     - 5 × fakeregfile_64x64
+     - 20,480
+   * - fol_jobq
+     - ``g_bank[1].u_bank_ram`` working bank
+     - 1R1W
+     - 294 × 48
+     - 14,112
+     - 5 × fakeregfile_64x64
+     - 20,480
+   * - fol_jobq
+     - ``u_queue_ram`` job queue
+     - 1R1W
+     - 64 × 24
+     - 1,536
+     - flops
+     - 1,536
+   * - fol_ilv
+     - ``u_ext_ram`` extrinsic store
+     - 1R1W
+     - 2,088 × 6
+     - 12,528
+     - 5 × fakeregfile_64x64, 8 words a row
+     - 20,480
+   * - fol_ilv
+     - ``u_dec_ram`` decision bank
+     - 1R1W
+     - 130 × 8
+     - 1,040
+     - flops
+     - 1,040
+   * - fol_ilv
+     - ``u_chk.u_map_ram`` check map
+     - 1R1W
+     - 2,112 × 1
+     - 2,112
+     - flops
+     - 2,112
+   * - fol_siso
+     - ``u_alpha_ram0`` to ``u_alpha_ram2`` forward metrics
+     - 1R1W
+     - 32 × 54, 32 × 53, 32 × 53
+     - 5,120
+     - flops
+     - 5,120
+   * - fol_siso
+     - ``g_buf[0]``, ``g_buf[1]`` input buffers
+     - 1R1W
+     - 2 × 32 × 13
+     - 832
+     - flops
+     - 832
+   * - Total
+     - 
+     - 
+     - 
+     - 149,696
+     - 
+     - 170,384
+
+The logical total is 149,696 bits, within the 160,000-bit budget, and no flop
+array of 512 bits or more sits outside the wrappers. After rounding to the
+macro shapes, 159,744 bits are in macros and 10,640 bits stay in flops,
+170,384 bits in all. The budget is counted at the logical size, so the
+rounded figure is reported but not judged. Most of the rounding comes from
+the one-read one-write arrays, because ASAP7 offers only three register-file
+shapes.
+
+Standard-cell area
+~~~~~~~~~~~~~~~~~~
+
+Measured by ``make synth`` on both builds. Areas are in µm² from the cell
+footprints. Macro area is the macros' own footprint and is the same in both
+builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 16 16 14 20
+
+   * - Unit
+     - Cells, default
+     - Cell area, default (µm²)
+     - Macro area (µm²)
+     - Cells, lean
+     - Cell area, lean (µm²)
+   * - fol_acq
+     - 32,484
+     - 3,948.3
+     - 0
+     - 32,484
+     - 3,948.3
+   * - fol_sync
+     - 20,416
+     - 2,484.8
+     - 0
+     - 20,416
+     - 2,484.8
+   * - fol_fade
+     - 23,271
+     - 2,854.7
+     - 0
+     - absent
+     - absent
+   * - fol_mf
+     - 33,827
+     - 4,093.1
+     - 0
+     - 33,827
+     - 4,093.1
+   * - fol_ingress
+     - 11,327
+     - 1,321.5
+     - 6,224.4
+     - 11,458
+     - 1,338.6
+   * - fol_spill
+     - 23,193
+     - 2,935.9
+     - 1,414.5
+     - 23,193
+     - 2,935.9
+   * - fol_jobq
+     - 19,456
+     - 2,703.6
+     - 2,340.8
+     - 19,403
+     - 2,693.7
+   * - fol_siso
+     - 64,375
+     - 8,446.1
+     - 0
+     - 62,935
+     - 8,281.6
+   * - fol_ilv
+     - 24,952
+     - 3,261.5
+     - 1,170.4
+     - 24,952
+     - 3,261.5
+   * - fol_out
+     - 2,763
+     - 402.6
+     - 0
+     - 2,763
+     - 402.6
+   * - fol_regs
+     - 33,365
+     - 4,263.4
+     - 0
+     - 33,223
+     - 4,244.3
+   * - fol_axi_wr_arb
+     - 318
+     - 28.6
+     - 0
+     - 318
+     - 28.6
+   * - fol_top glue
+     - 33
+     - 2.4
+     - 0
+     - 33
+     - 2.4
+   * - Total
+     - 289,780
+     - 36,746.6
+     - 11,150.1
+     - 265,005
+     - 33,715.4
+
+The lean build leaves out ``fol_fade`` and the max* table, which saves
+3,031 µm² of standard cells. Its macro area is the same.
+
+Setup timing at 320 MHz
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 °C). Slack is
+the worst over every endpoint in the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 13 26 28 13
+
+   * - Unit
+     - Slack, default (ps)
+     - Start point
+     - End point
+     - Slack, lean (ps)
+   * - fol_acq
+     - 1,219.2
+     - ``u_acq/cyc_r[1]``
+     - ``u_acq/diff_im_r[23]``
+     - 1,219.2
+   * - fol_sync
+     - 1,331.1
+     - ``u_sync/cyc_r[2]``
+     - ``u_sync/v_re_r[16]``
+     - 1,331.1
+   * - fol_fade
+     - 1,515.8
+     - ``g_fade.u_fade/cyc_r[3]``
+     - ``g_fade.u_fade/prod_ir_r[26]``
+     - absent
+   * - fol_mf
+     - 846.3
+     - ``u_mf/u_scale/amp_pos_r``
+     - ``u_mf/et_prod_r[26]``
+     - 846.3
+   * - fol_ingress
+     - 1,658.1
+     - ``i_s_axis_tuser[1]``
+     - ``u_ingress/u_fifo/slots_r[8]``
+     - 1,652.8
+   * - fol_spill
+     - 1,998.3
+     - ``i_m_axi_awready``
+     - ``u_spill/u_wr/trk_r[100]``
+     - 1,998.3
+   * - fol_jobq
+     - 1,846.3
+     - ``i_m_axi_rvalid``
+     - ``u_jobq/u_fetch/end_left_r[6]``
+     - 1,846.3
+   * - fol_siso
+     - 1,151.0
+     - ``u_siso/u_dp/s2_tag_r[20]``
+     - ``u_siso/u_dp/cor_r[66]``
+     - 1,271.9
+   * - fol_ilv
+     - 1,666.1
+     - a ``u_ilv`` register that synthesis renamed
+     - ``u_ilv/u_ext_ram`` macro ``wmask_in[12]``
+     - 1,666.1
+   * - fol_out
+     - 1,878.1
+     - ``i_m_axi_wready``
+     - ``u_out/o_w[58]``
+     - 1,878.1
+   * - fol_regs
+     - 1,134.9
+     - ``u_acq/o_tok[696]``
+     - ``u_regs/u_prof/o_hold_cnt[94]``
+     - 1,134.9
+   * - fol_axi_wr_arb
+     - 2,190.4
+     - ``i_m_axi_wready``
+     - ``u_wr_arb/busy_r``
+     - 2,190.4
+   * - Output ports
+     - 1,479.4
+     - ``i_m_axi_bid[0]``
+     - ``o_m_axi_bready``
+     - 1,479.4
+
+Every unit meets 320 MHz in both builds, with no negative slack anywhere, so
+no timing exception is needed. The start and end points are those of the
+default build. The tightest unit is ``fol_mf``, where the path runs from the
+scale sign through the timing-error product. In ``fol_siso`` the worst default path ends in the
+max* correction register and has 1,151.0 ps. Without the max* table the
+datapath (``u_dp``), which holds the add, compare, select loop, has
+1,430.6 ps, and the worst lean path is in the extrinsic output stage
+(``u_dp/u_out``). The worst ``fol_regs`` path starts in ``fol_acq``.
+The worst path from ``i_rst_n`` has 1,539.1 ps, into the ready outputs that
+reset holds low. The worst ``fol_ilv`` path ends at the lane mask of the
+extrinsic store, which one gate drives into 30 macro pins. Its fanout is
+buffered only at placement, so that slack is pessimistic.
+
+What was not run
+----------------
+
+The following checks belong to later stages and were not run by
+``make synth``:
+
+- placement, clock tree, routing and the timing after them (``make pnr``)
+- hold timing at the fast corner, which means little before the clock tree
+  is built
+- maximum transition and capacitance checks, which need the buffering that
+  placement adds
+- gate-level simulation of the synthesized netlist

@@ -1,0 +1,51 @@
+# Foligno-RX on the ASAP7 reference flow
+
+# Source tree and build, set by make synth
+FOL_SRC ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+FOL_BUILD ?= default
+
+export PLATFORM = asap7
+export DESIGN_NAME = fol_top
+export DESIGN_NICKNAME = fol_$(FOL_BUILD)
+
+ifeq ($(FOL_BUILD),lean)
+  FOL_FILE_LIST = rtl/fol_lean.f
+  export VERILOG_TOP_PARAMS = FADE_EN 0 MAXSTAR_EN 0
+else
+  FOL_FILE_LIST = rtl/fol.f
+endif
+
+export VERILOG_FILES = $(addprefix $(FOL_SRC)/,$(shell cat $(FOL_SRC)/$(FOL_FILE_LIST)))
+export VERILOG_DEFINES = -D FOL_ASAP7_MACROS
+export SDC_FILE = $(FOL_SRC)/syn/constraint.sdc
+
+# Front end and synthesis options
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+export NUM_CORES := $(shell nproc)
+
+# Memory macros the RAM wrappers can map to
+FOL_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 \
+  fakeram7_64x256 fakeram7_64x28 fakeram_256x128 fakeram_256x64 \
+  fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 \
+  fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(FOL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(FOL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Corners, slow corner first
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macro handling and adder mapping
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+# Floorplan for later layout runs
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
