@@ -27,7 +27,7 @@ class Profile:
     k: int = 64
     d: int = 32
     p: int = 4
-    lead_len: int = 16
+    lead_len: int = 24
     lead_pat: int = 0
     pilot_pat: int = 0
     gen0: int = 0o23

@@ -297,6 +297,12 @@ def acq_correlate(entries, acq_ref):
     return segments
 
 
+def magnitude_estimate(re, im):
+    """max + 3/8 min estimate of |re + j im|."""
+    big, small = max(abs(re), abs(im)), min(abs(re), abs(im))
+    return big + (small >> 2) + (small >> 3)
+
+
 def cordic_angle(x_in, y_in):
     """Angle of (x_in, y_in) in 2^-16 cycle, as the 14-step vectoring CORDIC computes it."""
     x, y, z = 4 * x_in, 4 * y_in, 0
@@ -324,6 +330,8 @@ def detection_sync_slice(cand, lead_len):
     if den < 2:
         raise ValueError(f"timing parabola denominator {den} is below 2")
     q = (32 * abs(num)) // den
+    if q > 16:
+        raise ValueError(f"timing parabola quotient {q} is above 16 (num {num}, den {den})")
     delta = q if num >= 0 else -q
     pos = 16384 * delta if delta >= 0 else 16384 * (32 + delta)
 
@@ -375,9 +383,10 @@ def acq_step(tok, cfg):
     # Correlate against the reference
     entries = hist_entries(hist)
     segments = acq_correlate(entries, cfg.acq_ref)
-    metric = sum(re * re + im * im for re, im in segments) >> 8
     d_re = sum(segments[s + 1][0] * segments[s][0] + segments[s + 1][1] * segments[s][1] for s in range(3))
     d_im = sum(segments[s + 1][1] * segments[s][0] - segments[s + 1][0] * segments[s][1] for s in range(3))
+    energy = sum(re * re + im * im for re, im in segments)
+    metric = (energy + 2 * magnitude_estimate(d_re, d_im)) >> 9
     s_re, s_im = segments[3]
     extra.update(metric=metric, segments=segments)
 
@@ -385,6 +394,7 @@ def acq_step(tok, cfg):
     held = sv["cand_valid"] == 1
     held_as_read = held
     if held:
+        as_read = {name: sv[name] for name in ("cand_age", "cand_plus", "lead_corr", "lead_energy")}
         age = sv["cand_age"] + 1
         sv["cand_age"] = age
         if age == 1:
@@ -400,9 +410,11 @@ def acq_step(tok, cfg):
             sv["lead_energy"] += n_re * n_re + n_im * n_im
         a_commit = 2 * (clamp(profile.lead_len, 8, 32) - 7)
         if age >= a_commit:
-            if sv["lead_corr"] > 0 and 8 * sv["lead_corr"] >= sv["lead_energy"]:
+            if 4 * sv["lead_corr"] + sv["lead_energy"] >= 0:
                 return _commit(tok, cfg, common, sv, extra)
-            sv["cand_valid"] = 0
+
+            # Drop the candidate, leaving its other fields as read
+            sv.update(as_read, cand_valid=0)
             held = False
             extra["dropped"] = True
 
@@ -510,6 +522,7 @@ def sync_step(tok, cfg):
     # Advance the NCO and the sample history
     st["phase"] = (st["phase"] + (st["freq"] >> 8)) % (1 << 24)
     st["h3"], st["h2"], st["h1"] = st["h2"], st["h1"], pack_iq10(d_re, d_im)
+    st["marker"], st["reserved"] = 1, 0
 
     freq_est = to_signed(bits(to_unsigned(st["freq"], 28), 27, 12), 16)
     view = with_sync_slice(view, SYNC_SLICE.pack(st))
@@ -523,13 +536,14 @@ def sync_step(tok, cfg):
 
 FADE_BASE = 192
 FADE_SLICE = Layout(64, [
-    ("g_re", 63, 52, True),
-    ("g_im", 51, 40, True),
-    ("slope_re", 39, 33, True),
-    ("slope_im", 32, 26, True),
-    ("acc_re", 25, 13, True),
-    ("acc_im", 12, 0, True),
+    ("g_re", 63, 51, True),
+    ("g_im", 50, 38, True),
+    ("slope_re", 37, 31, True),
+    ("slope_im", 30, 24, True),
+    ("acc_re", 23, 12, True),
+    ("acc_im", 11, 0, True),
 ])
+FADE_UNIT = 1024
 
 MF_SLICE = Layout(192, [
     ("hist", 191, 42, False),
@@ -614,9 +628,9 @@ def fade_step(tok, cfg):
         x_re, x_im = tok.interp[k]
 
         # Premultiply by the conjugate gain
-        g_re, g_im = (st["g_re"], st["g_im"]) if (st["g_re"], st["g_im"]) != (0, 0) else (256, 0)
-        interp[k] = (sat((g_re * x_re + g_im * x_im + 128) >> 8, 16),
-                     sat((g_re * x_im - g_im * x_re + 128) >> 8, 16))
+        g_re, g_im = (st["g_re"], st["g_im"]) if (st["g_re"], st["g_im"]) != (0, 0) else (FADE_UNIT, 0)
+        interp[k] = (sat((g_re * x_re + g_im * x_im + 512) >> 10, 16),
+                     sat((g_re * x_im - g_im * x_re + 512) >> 10, 16))
         if not (tok.interp_strobe >> k) & 1:
             continue
 
@@ -629,10 +643,10 @@ def fade_step(tok, cfg):
         if interior is not None:
             c, e, n = interior
             half_e = e // 2
-            st["acc_re"] = sat(st["acc_re"] + c * q_re + half_e * (q_im >> 1), 13)
-            st["acc_im"] = sat(st["acc_im"] + c * q_im - half_e * (q_re >> 1), 13)
-            big_g = (sat((st["acc_re"] * RECIP[n] + 128) >> 8, 12),
-                     sat((st["acc_im"] * RECIP[n] + 128) >> 8, 12))
+            st["acc_re"] = sat(st["acc_re"] + c * q_re + half_e * (q_im >> 1), 12)
+            st["acc_im"] = sat(st["acc_im"] + c * q_im - half_e * (q_re >> 1), 12)
+            big_g = (sat((st["acc_re"] * RECIP[n] + 32) >> 6, 13),
+                     sat((st["acc_im"] * RECIP[n] + 32) >> 6, 13))
 
         # Move the estimate
         if s == 0:
@@ -643,8 +657,8 @@ def fade_step(tok, cfg):
             if s == 8:
                 st["acc_re"] = st["acc_im"] = 0
         else:
-            h_re = sat(st["g_re"] + st["slope_re"], 12)
-            h_im = sat(st["g_im"] + st["slope_im"], 12)
+            h_re = sat(st["g_re"] + st["slope_re"], 13)
+            h_im = sat(st["g_im"] + st["slope_im"], 13)
             if interior is not None and s >= 10 and interior[2] == profile.p - 2:
                 limit = min(cfg.fade_slope_max, 63)
                 st["slope_re"] = clamp(st["slope_re"] + ((big_g[0] - h_re) >> cfg.fade_shift), -limit, limit)
@@ -747,8 +761,9 @@ def _mf_output(s, window, st, common, profile, cfg, out, extra):
 
     # Update the statistics
     shift = min(cfg.snr_shift, (s - 5).bit_length() - 1)
-    st["amp"] = sat(amp + ((4 * d * y - amp) >> shift), 12)
-    st["pow"] = clamp(pow_ + ((y * y - pow_) >> shift), 0, (1 << 18) - 1)
+    half = (1 << shift) >> 1
+    st["amp"] = sat(amp + ((4 * d * y - amp + half) >> shift), 12)
+    st["pow"] = clamp(pow_ + ((y * y - pow_ + half) >> shift), 0, (1 << 18) - 1)
 
     # Write error terms for the previous symbol
     if s >= 8:

@@ -235,7 +235,7 @@ def test_register_writes_encoding():
     assert writes[0x200] & 0xFF == (first[0] & 0xF) | ((first[1] & 0xF) << 4)
     assert writes[0x180 + 4 * 8] == 2047
     words = frontend.profile_words(burst.DEFAULT_PROFILE)
-    assert words[1] == 32 | (4 << 8) | (16 << 16)
+    assert words[1] == 32 | (4 << 8) | (24 << 16)
     assert words[5] == 101 | (42 << 16)
 
 
@@ -288,3 +288,95 @@ def test_front_end_feeds_decoder():
     print(f"status {expected.status}, {expected.status_fields['iterations']} iterations")
     assert expected.status == records.STATUS_OK
     assert expected.payload == burst.bits_to_bytes(b.info)
+
+
+def test_failed_lead_check_drops_candidate_as_read():
+    cfg = make_config(acq_thr=0)
+    commit_age = 2 * (LEAD_PROFILE.lead_len - 7)
+    view = frontend.SEARCH_VIEW.pack({
+        "hist": 0x9C3A_51E7 * (1 << 100) + 12345, "fill": 128, "noise_frac": 17, "prev_metric": 55,
+        "cand_valid": 1, "cand_age": commit_age - 1, "cand_metric": 30000, "cand_minus": 40,
+        "cand_plus": 41, "lead_corr": -100, "lead_energy": 300,
+    })
+    tok = frontend.sample_token(4, 300, -200, frontend.make_rec({"level": 200, "noise": 900}, view))
+    out = frontend.acq_step(tok, cfg)
+    before = frontend.SEARCH_VIEW.unpack(view)
+    after = frontend.SEARCH_VIEW.unpack(frontend.rec_view(out.rec))
+    print("after the drop", {name: after[name] for name in ("cand_valid", "cand_age", "lead_corr", "noise_frac")})
+    assert out.extra.get("dropped") and not out.detect
+
+    # Check that the zero threshold recaptures at once, since no candidate is held after the drop
+    assert out.extra.get("captured") and after["cand_valid"] == 1 and after["cand_age"] == 0
+
+    # Check that the noise estimate stays put, because a candidate was held as read
+    assert frontend.rec_common(out.rec)["noise"] == 900 and after["noise_frac"] == before["noise_frac"]
+
+
+def test_failed_lead_check_keeps_fields_without_recapture():
+    cfg = make_config(acq_thr=65535)
+    commit_age = 2 * (LEAD_PROFILE.lead_len - 7)
+    fields = {"fill": 128, "cand_valid": 1, "cand_age": commit_age - 1, "cand_metric": 3000,
+              "cand_minus": 40, "cand_plus": 41, "lead_corr": -100, "lead_energy": 300,
+              "cand_d_re": -77, "cand_s_im": 300}
+    view = frontend.SEARCH_VIEW.pack(fields)
+    tok = frontend.sample_token(4, 300, -200, frontend.make_rec({"level": 200, "noise": 900}, view))
+    after = frontend.SEARCH_VIEW.unpack(frontend.rec_view(frontend.acq_step(tok, cfg).rec))
+    assert after["cand_valid"] == 0
+    for name in ("cand_age", "cand_metric", "cand_minus", "cand_plus", "lead_corr", "lead_energy",
+                 "cand_d_re", "cand_s_im"):
+        assert after[name] == fields[name], name
+
+
+def test_fade_idle_gain_is_unity():
+    cfg = make_config()
+    record = frontend.make_rec({"mode": frontend.MODE_VERIFY, "sym_cnt": 0}, 0)
+    tok = frontend.Token(valid=1, ch=2, rec=record, interp_cnt=2, interp_strobe=1,
+                         interp=[(2048, -1500), (-32768, 32767)])
+    out = frontend.fade_step(tok, cfg)
+    assert out.interp == tok.interp
+    assert frontend.FADE_SLICE.unpack(frontend.rec_view(out.rec) >> frontend.FADE_BASE) == \
+        {name: 0 for name in frontend.FADE_SLICE.names}
+
+
+def test_fade_slice_layout():
+    word = frontend.FADE_SLICE.pack({"g_re": -4096, "g_im": 4095, "slope_re": -64, "slope_im": 63,
+                                     "acc_re": -2048, "acc_im": 2047})
+    assert word >> 51 == 0x1000 and (word >> 38) & 0x1FFF == 0x0FFF
+    assert (word >> 31) & 0x7F == 0x40 and (word >> 24) & 0x7F == 0x3F
+    assert (word >> 12) & 0xFFF == 0x800 and word & 0xFFF == 0x7FF
+
+
+def test_snr_statistics_round():
+    # Run one lead strobe with k = 7 (shift 2) on y = 40 and d = +1
+    profile = burst.with_profile(LEAD_PROFILE, lead_pat=0)
+    cfg = make_config(profile, snr_shift=6)
+    strobe = 12
+    assert (strobe + profile.lead_len + 3) % 4 == 3
+    window = [(0, 0)] * 8 + [(0, -10)] + [(0, 0)] * 7
+    st = {"amp": 101, "pow": 1001, "q_prev": 0, "d_prev": 0, "d_prev2": 0}
+    common = {"mode": frontend.MODE_VERIFY, "seq": 0, "hold": 1, "sym_cnt": strobe,
+              "err_carrier": 0, "err_timing": 0, "err_valid": 0}
+    out, extra = {}, {}
+    frontend._mf_output(strobe, window, st, common, profile, cfg, out, extra)
+    print(f"y {extra['y']}, amp {st['amp']}, pow {st['pow']}")
+    assert extra["y"] == 40 and extra["d"] == 1
+    assert st["amp"] == 101 + ((160 - 101 + 2) >> 2) == 116
+    assert st["pow"] == 1001 + ((1600 - 1001 + 2) >> 2) == 1151
+
+
+def test_fade_first_lead_strobe():
+    # Run strobe 1 with a plain lead (c = +1, e = 0, n = 1) and r = 0
+    profile = burst.with_profile(LEAD_PROFILE, lead_pat=0)
+    cfg = make_config(profile)
+    record = frontend.make_rec({"mode": frontend.MODE_VERIFY, "sym_cnt": 1}, 0)
+    tok = frontend.Token(valid=1, ch=2, rec=record, interp_cnt=2, interp_strobe=1,
+                         interp=[(1280, 0), (1000, -300)])
+    out = frontend.fade_step(tok, cfg)
+    st = frontend.FADE_SLICE.unpack(frontend.rec_view(out.rec) >> frontend.FADE_BASE)
+    print(f"fade slice after strobe 1: {st}, interpolants {out.interp}")
+    assert st["acc_re"] == 10 and st["acc_im"] == 0
+    assert (st["g_re"], st["g_im"]) == ((10 * 4096 + 32) >> 6, 0) == (640, 0)
+
+    # Check that the strobe passes at unit gain and the later interpolant sees the new estimate
+    assert out.interp[0] == (1280, 0)
+    assert out.interp[1] == ((640 * 1000 + 512) >> 10, (640 * -300 + 512) >> 10) == (625, -187)

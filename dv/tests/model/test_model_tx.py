@@ -77,7 +77,7 @@ def test_default_profile_interleaver_is_bijection():
 
 def test_pattern_positions_carry_programmed_signs():
     rng = np.random.default_rng(21)
-    profile = burst.with_profile(pilot_pat=0x0000, lead_pat=0x5A5A, lead_len=16)
+    profile = burst.with_profile(pilot_pat=0x0000, lead_pat=0x5A5A5A, lead_len=24)
     for trial in range(4):
         b = burst.random_burst(rng, profile)
         assert np.array_equal(b.p[:32], burst.pattern_signs(b.preamble, 32))
