@@ -12,7 +12,7 @@ YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 all: ci
 
-ci: lint elab test
+ci: lint elab ram-report test mutants
 
 lint: lint-default lint-lean
 
@@ -44,7 +44,7 @@ elab-lean:
 	  hierarchy -check -top fol_top; proc; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
-.PHONY: ram-report synth
+.PHONY: ram-report synth mutants
 
 ram-report:
 	@mkdir -p $(BUILD)/synth
@@ -54,7 +54,10 @@ synth: ram-report
 	bash syn/synth.sh
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -q -rA dv
+	$(PYTHON) -m pytest -n $(JOBS) --dist load -q -rA dv
+
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --python $(abspath $(PYTHON))
 
 clean:
 	rm -rf $(BUILD)

@@ -23,15 +23,16 @@ that is not yet in the suite is listed in the README's known issues.
      - high
      - The record is 512 bits and spill staging drops to 32 symbols per
        channel. The total is 148,160 bits, a recorded deviation.
-     - ``make synth`` RAM report (not yet built)
+     - ``make ram-report`` (run in CI) lists every RAM by unit and fails
+       above 160,000 bits
    * - R2
      - Add, compare, select, max* lookup, correction add and subtractive
        normalization in one cycle take about 3.95 ns at the slow corner.
      - high
      - Normalization and the max* correction are folded into the next
        step's carry-save branch add, leaving add, compare, select.
-     - ``make synth`` timing with and without ``MAXSTAR_EN`` (not yet
-       built)
+     - ``make synth`` timing of the default and the lean build (post
+       synthesis only, not yet after layout)
    * - R3
      - At K = 64 with warm-up on every outer window the engine needs 12.1 to
        13.4 cycles per bit, and 14.4 with D = 8, P = 8.
@@ -45,7 +46,7 @@ that is not yet in the suite is listed in the README's known issues.
        from a one-read store.
      - medium
      - A 64 x 13 input buffer, and alphas at 10 bits, within the budget.
-     - fol_siso cycle counters, ``make synth`` RAM report
+     - fol_siso cycle counters, ``make ram-report``
    * - R5
      - 128 aligned channels peak in consecutive slots and each needs about
        32 CORDIC iterations.

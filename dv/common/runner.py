@@ -1,5 +1,6 @@
 """Build and run one cocotb test module on Verilator."""
 
+import fcntl
 import os
 from pathlib import Path
 
@@ -60,14 +61,20 @@ def run(
     build_dir = BUILD / build_name
     runner = get_runner("verilator")
     print(f"runner: building {toplevel} in {build_dir}", flush=True)
-    runner.build(
-        sources=[str(_redirect(s)) for s in sources],
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        parameters=parameters or {},
-        build_args=VERILATOR_ARGS + list(extra_args or []),
-        timescale=("1ns", "1ps"),
-    )
+
+    # Serialize builds of one folder, because pytest-xdist may run several
+    # tests of the same build at once; the later ones find it up to date
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[str(_redirect(s)) for s in sources],
+            hdl_toplevel=toplevel,
+            build_dir=str(build_dir),
+            parameters=parameters or {},
+            build_args=VERILATOR_ARGS + list(extra_args or []),
+            timescale=("1ns", "1ps"),
+        )
     print(f"runner: built {toplevel}", flush=True)
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])}
     env.update(extra_env or {})

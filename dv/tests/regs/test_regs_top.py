@@ -381,12 +381,12 @@ def _run(build, lean=False, env=None, testcase=None):
 
 
 def test_regs_top():
-    _run("regs/top")
+    _run("top/full")
 
 
 def test_regs_top_lean():
-    _run("regs/top_lean", lean=True, testcase="regs_header_reset_values")
+    _run("top/lean", lean=True, testcase="regs_header_reset_values")
 
 
 def test_regs_top_commit():
-    _run("regs/top_commit", env={"FOL_REGS_COMMIT": "1"}, testcase="regs_commit_real_checker")
+    _run("top/full", env={"FOL_REGS_COMMIT": "1"}, testcase="regs_commit_real_checker")

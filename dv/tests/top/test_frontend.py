@@ -365,9 +365,9 @@ def _run(build_name, testcase, file_list, parameters, features):
 
 @pytest.mark.parametrize("testcase", FULL_TESTS)
 def test_frontend(testcase):
-    _run("top_fe/top_fe_full", testcase, "fol.f", {}, 1)
+    _run("top/full", testcase, "fol.f", {}, 1)
 
 
 @pytest.mark.parametrize("testcase", LEAN_TESTS)
 def test_frontend_lean(testcase):
-    _run("top_fe/top_fe_lean", testcase, "fol_lean.f", {"FADE_EN": 0, "MAXSTAR_EN": 0}, 0)
+    _run("top/lean", testcase, "fol_lean.f", {"FADE_EN": 0, "MAXSTAR_EN": 0}, 0)

@@ -1,0 +1,723 @@
+"""Top-level testbench environment."""
+
+import logging
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiBus, AxiRam
+
+from model import records
+
+# Simulation time is only a cycle count; the clock period has no meaning here.
+CLK_PERIOD_NS = 4
+NUM_CH = 128
+SAMPLE_CYCLES = 25
+INIT_CYCLES = 128
+PAGE = 4096
+MEM_SIZE = 1 << 24
+PAYLOAD_FILL = 0xA5
+
+
+class WatchdogExpired(AssertionError):
+    pass
+
+
+def cycles_ns(cycles):
+    return cycles * CLK_PERIOD_NS
+
+
+def now_cycles():
+    return int(get_sim_time("ns")) // CLK_PERIOD_NS
+
+
+class Watchdog:
+    """Fails the test when the cycle count passes the armed deadline."""
+
+    def __init__(self, env, cycles, poll_cycles=10_000):
+        self.env = env
+        self.deadline = now_cycles() + cycles
+        self.poll_cycles = poll_cycles
+        cocotb.start_soon(self._run())
+
+    def arm(self, cycles):
+        self.deadline = now_cycles() + cycles
+
+    async def _run(self):
+        while True:
+            await Timer(cycles_ns(self.poll_cycles), "ns")
+            if now_cycles() > self.deadline:
+                raise WatchdogExpired(f"watchdog expired at cycle {now_cycles()} ({self.env.summary()})")
+
+
+class ChannelizerSource:
+    """AXI4-Stream source that interleaves channels like the channelizer.
+
+    In the default cadence each active channel gets one sample per frame of
+    128 slots of 25 cycles, in slot c for channel c, which is the real rate of
+    100 kS/s per channel against a 320 MHz clock. A shorter frame runs the
+    active channels faster than real time. It must stay well above the
+    front end's pipeline residency per channel (six stages of 20 cycles),
+    otherwise the intake holds samples back and counts overflows.
+    """
+
+    def __init__(self, dut, frame_cycles=NUM_CH * SAMPLE_CYCLES, packed=False):
+        self.dut = dut
+        self.frame_cycles = frame_cycles
+        self.packed = packed
+        self.queues = {}
+        self.sent = {}
+        self.stall_cycles = 0
+        self.dropped_in_reset = 0
+        self.log = logging.getLogger("cocotb.axis")
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.s_axis_tuser.value = 0
+        self._task = None
+
+    def add(self, ch, i_samples, q_samples):
+        queue = self.queues.setdefault(ch, deque())
+        for i, q in zip(i_samples, q_samples):
+            queue.append((int(i), int(q)))
+        self.sent.setdefault(ch, 0)
+
+    def pending(self):
+        return sum(len(q) for q in self.queues.values())
+
+    def start(self):
+        if self._task is None:
+            self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
+        self.dut.s_axis_tvalid.value = 0
+
+    def _slots(self):
+        channels = sorted(self.queues)
+        if self.packed:
+            step = self.frame_cycles // max(1, len(channels))
+            return [(ch, index * step) for index, ch in enumerate(channels)]
+        return [(ch, ch * self.frame_cycles // NUM_CH) for ch in channels]
+
+    async def _wait_cycles(self, cycles):
+        if cycles > 1:
+            await Timer(cycles_ns(cycles - 1) - CLK_PERIOD_NS // 2, "ns")
+        await RisingEdge(self.dut.clk)
+
+    async def _run(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        frame_start = 0
+        now = 0
+        while True:
+            # Walk one frame of slots
+            for ch, offset in self._slots():
+                target = frame_start + offset
+                if target > now:
+                    await self._wait_cycles(target - now)
+                    now = target
+                queue = self.queues.get(ch)
+                if not queue:
+                    continue
+                i, q = queue.popleft()
+                dut.s_axis_tdata.value = (i & 0xFFF) | ((q & 0xFFF) << 16)
+                dut.s_axis_tuser.value = ch
+                dut.s_axis_tvalid.value = 1
+
+                # Hold the sample until it is taken
+                while True:
+                    await ReadOnly()
+                    taken = dut.s_axis_tready.value == 1
+                    await RisingEdge(dut.clk)
+                    now += 1
+                    if taken:
+                        break
+                    self.stall_cycles += 1
+                dut.s_axis_tvalid.value = 0
+                self.sent[ch] += 1
+            frame_start += self.frame_cycles
+            if now > frame_start:
+                frame_start = now
+            if not self.pending():
+                await self._wait_cycles(max(1, frame_start - now))
+                now = frame_start
+
+
+class ApbDriver:
+    """ApbMaster that sleeps between accesses.
+
+    The master polls the clock in every idle cycle, which would dominate the
+    simulation time of long tests, so its loop is stopped whenever no access
+    is pending and restarted for the next one.
+    """
+
+    def __init__(self, dut):
+        self.clock = dut.clk
+        self.master = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+        self.master.return_int = True
+        self.users = 0
+        self.running = True
+        self.idle = Event()
+        cocotb.start_soon(self._park())
+
+    async def _park(self):
+        await RisingEdge(self.clock)
+        await RisingEdge(self.clock)
+        if self.users == 0 and self.running:
+            self.master._run_coroutine_obj.cancel()
+            self.running = False
+            self.idle.set()
+
+    async def _access(self, coroutine):
+        self.users += 1
+        self.idle.clear()
+        if not self.running:
+            self.master._restart()
+            self.running = True
+        try:
+            return await coroutine
+        finally:
+            self.users -= 1
+            if self.users == 0:
+                cocotb.start_soon(self._park())
+
+    async def write(self, address, value):
+        return await self._access(self.master.write(address, value))
+
+    async def read(self, address):
+        return await self._access(self.master.read(address))
+
+    async def wait(self):
+        """Wait until no access is pending and the bus is back at rest."""
+        while self.users or self.running:
+            await self.idle.wait()
+
+
+class MemoryModel:
+    """AXI memory with random stalls and injected SLVERR responses."""
+
+    def __init__(self, dut, size=MEM_SIZE):
+        self.dut = dut
+        bus = AxiBus.from_prefix(dut, "m_axi")
+        self.ram = AxiRam(bus, dut.clk, dut.rst_n, reset_active_level=False, size=size)
+        for interface in (self.ram.write_if, self.ram.read_if):
+            interface.log.setLevel(logging.WARNING)
+        self.write_error = None
+        self.read_error = None
+        self.write_listeners = []
+        self.read_listeners = []
+        self.writes = 0
+        self.reads = 0
+        self.injected = []
+        self.failures = []
+
+        write_plain = self.ram.write_if._write
+        read_plain = self.ram.read_if._read
+
+        async def write_hook(address, data):
+            self.writes += 1
+            if self.write_error is not None and self.write_error(address, len(data)):
+                self.injected.append(("write", address, len(data)))
+                raise IOError(f"injected write error at {address:#x}")
+            await write_plain(address, data)
+            for listener in self.write_listeners:
+                self._call(listener, address, bytes(data))
+
+        async def read_hook(address, length):
+            self.reads += 1
+            for listener in self.read_listeners:
+                self._call(listener, address, length)
+            if self.read_error is not None and self.read_error(address, length):
+                self.injected.append(("read", address, length))
+                raise IOError(f"injected read error at {address:#x}")
+            return await read_plain(address, length)
+
+        self.ram.write_if._write = write_hook
+        self.ram.read_if._read = read_hook
+
+    def _call(self, listener, *args):
+        """Run a listener; an exception in it must never turn into an SLVERR."""
+        try:
+            listener(*args)
+        except Exception as exc:
+            self.failures.append(f"{type(exc).__name__}: {exc}")
+            logging.getLogger("cocotb.memory").exception("listener failed")
+
+    def read(self, address, length):
+        return bytes(self.ram.read(address % self.ram.size, length))
+
+    def write(self, address, data):
+        self.ram.write(address % self.ram.size, bytes(data))
+
+    def set_backpressure(self, seed, ready_probability=0.6):
+        """Stall every channel of the memory model at random."""
+        def pattern(rng):
+            while True:
+                yield rng.random() > ready_probability
+
+        channels = [
+            self.ram.write_if.aw_channel,
+            self.ram.write_if.w_channel,
+            self.ram.write_if.b_channel,
+            self.ram.read_if.ar_channel,
+            self.ram.read_if.r_channel,
+        ]
+        for index, channel in enumerate(channels):
+            channel.set_pause_generator(pattern(random.Random(seed * 16 + index)))
+
+
+class AxiRulesMonitor:
+    """Checks every address the manager offers: 4 KB, INCR, 8-byte beats."""
+
+    def __init__(self, dut, env):
+        self.dut = dut
+        self.env = env
+        self.bursts = {"aw": 0, "ar": 0}
+        self.read_listeners = []
+        for prefix in ("aw", "ar"):
+            cocotb.start_soon(self._watch(prefix))
+
+    async def _watch(self, prefix):
+        dut = self.dut
+        valid = getattr(dut, f"m_axi_{prefix}valid")
+        ready = getattr(dut, f"m_axi_{prefix}ready")
+        addr = getattr(dut, f"m_axi_{prefix}addr")
+        length = getattr(dut, f"m_axi_{prefix}len")
+        size = getattr(dut, f"m_axi_{prefix}size")
+        burst = getattr(dut, f"m_axi_{prefix}burst")
+        cache = getattr(dut, f"m_axi_{prefix}cache")
+        prot = getattr(dut, f"m_axi_{prefix}prot")
+        while True:
+            if valid.value != 1:
+                await RisingEdge(valid)
+            await ReadOnly()
+            if valid.value == 1 and dut.rst_n.value == 1:
+                if not addr.value.is_resolvable or not length.value.is_resolvable:
+                    self.env.error(f"{prefix}: X on address or length while valid")
+                else:
+                    start = int(addr.value)
+                    beats = int(length.value) + 1
+                    if (start & (PAGE - 1)) + 8 * beats > PAGE:
+                        self.env.error(f"{prefix}: burst at {start:#x} of {beats} beats crosses 4 KB")
+                    if start & 7:
+                        self.env.error(f"{prefix}: unaligned address {start:#x}")
+                    if size.value != 3 or burst.value != 1:
+                        self.env.error(f"{prefix}: size {size.value} burst {burst.value}, expected 3 and INCR")
+                    if cache.value != 0b0011 or prot.value != 0:
+                        self.env.error(f"{prefix}: cache {cache.value} prot {prot.value}, expected 0011 and 000")
+                if ready.value == 1:
+                    self.bursts[prefix] += 1
+                    if prefix == "ar" and addr.value.is_resolvable:
+                        for listener in self.read_listeners:
+                            try:
+                                listener(int(addr.value))
+                            except Exception as exc:
+                                self.env.error(f"read listener failed: {type(exc).__name__}: {exc}")
+            await RisingEdge(dut.clk)
+
+
+def spilled_symbols(profile):
+    """S of a profile: N data symbols plus one pilot group after every segment but the last."""
+    n = 2 * (profile.k + 20)
+    return n + (profile.p * ((n - 1) // profile.d) if profile.p else 0)
+
+
+class Job:
+    """One burst the scoreboard waits for, in channel order."""
+
+    def __init__(self, ch, profile, info=None, spill=None, status=None, require=None, stored=True):
+        self.ch = ch
+        self.profile = profile
+        self.info = info
+        self.spill = spill
+        self.status = status
+        self.require = require
+        self.stored = stored
+        self.num_syms = spilled_symbols(profile)
+        self.source = None
+        self.unit = None
+        self.snapshot = None
+        self.expect = None
+
+
+class Scoreboard:
+    """Compares spilled rings, payloads, status records and completions with the model.
+
+    The spilled ring content of a job is taken when the decoder starts the
+    read burst at its header, and compared with the front-end model's header
+    and LLRs. The decoder model then runs on the ring content, which equals
+    the model's copy when that comparison passes. After a spill mismatch, or
+    without a front-end model, this still checks the decoder half bit for bit,
+    and the spill mismatch fails the test at its end.
+    """
+
+    def __init__(self, env, mem, layout, maxstar):
+        self.env = env
+        self.mem = mem
+        self.layout = layout
+        self.maxstar = maxstar
+        self.log = logging.getLogger("cocotb.scoreboard")
+        self.reset()
+        mem.write_listeners.append(self._on_write)
+
+    def reset(self):
+        """Forget every job; the block lost them with i_rst_n."""
+        self.pending = {}
+        self.to_fetch = {}
+        self.ring_unit = {}
+        self.count = 0
+        self.spill_checked = 0
+        self.decode_checked = 0
+        self.reads = deque(maxlen=16)
+
+    # Ring geometry
+    def ring_base(self, ch):
+        return self.layout["ring_base"] + ch * self.layout["ring_size"] * PAGE
+
+    def ring_units(self):
+        return self.layout["ring_size"] * PAGE // records.RING_UNIT_BYTES
+
+    def read_ring(self, ch, unit, length):
+        """Bytes of channel ch's ring from a unit offset, wrapping at the ring's end."""
+        ring_bytes = self.ring_units() * records.RING_UNIT_BYTES
+        start = unit * records.RING_UNIT_BYTES
+        out = bytearray()
+        while len(out) < length:
+            offset = (start + len(out)) % ring_bytes
+            take = min(length - len(out), ring_bytes - offset)
+            out += self.mem.read(self.ring_base(ch) + offset, take)
+        return bytes(out)
+
+    def expect(self, job):
+        """Add a job in channel order; a stored burst takes the channel's next reservation."""
+        if job.stored:
+            unit = self.ring_unit.get(job.ch, 0)
+            size = 1 + -(-job.num_syms // 32)
+            job.unit = unit
+            self.ring_unit[job.ch] = (unit + size) % self.ring_units()
+            if job.status is None:
+                self.to_fetch.setdefault(job.ch, deque()).append(job)
+        self.pending.setdefault(job.ch, deque()).append(job)
+        return job
+
+    def header_address(self, job):
+        return self.ring_base(job.ch) + job.unit * records.RING_UNIT_BYTES
+
+    def outstanding(self):
+        return sum(len(q) for q in self.pending.values())
+
+    # Fetch: snapshot, spill check and decoder model
+    def on_read_burst(self, address):
+        """A read burst starting at a channel's next header is that job's fetch."""
+        self.reads.append(address)
+        ch = (address - self.layout["ring_base"]) // (self.layout["ring_size"] * PAGE)
+        queue = self.to_fetch.get(ch)
+        if queue and address == self.header_address(queue[0]):
+            self._take_snapshot(queue.popleft())
+
+    def _take_snapshot(self, job):
+        ch = job.ch
+        job.snapshot = self.read_ring(ch, job.unit, records.HDR_BYTES + job.num_syms)
+        header = job.snapshot[: records.HDR_BYTES]
+        llrs = records.parse_llrs(job.snapshot[records.HDR_BYTES:], job.num_syms)
+        job.source = "ring"
+        if job.spill is not None:
+            self.spill_checked += 1
+            want_header, want_llrs = job.spill
+            same = True
+            if header != bytes(want_header):
+                same = False
+                self.env.error(
+                    f"ch {ch}: spilled header differs\n got      {records.parse_header(header)}\n"
+                    f" expected {records.parse_header(bytes(want_header))}", defer=True)
+            bad = [n for n, (a, b) in enumerate(zip(llrs, want_llrs)) if a != int(b)]
+            if bad or len(want_llrs) != len(llrs):
+                same = False
+                first = bad[0] if bad else min(len(llrs), len(want_llrs))
+                self.env.error(
+                    f"ch {ch}: {len(bad)} of {len(want_llrs)} spilled LLRs differ, first at symbol {first}",
+                    defer=True)
+
+            # Keep checking the decoder on the design's own spill after a mismatch
+            if same:
+                job.source = "model"
+            else:
+                self.log.warning("ch %d: the decoder model runs on the design's spilled LLRs", ch)
+        if job.status is None:
+            padded = -(-job.num_syms // 16) * 16
+            tail = self.read_ring(ch, job.unit, records.HDR_BYTES + padded)[records.HDR_BYTES + job.num_syms:]
+            if any(tail):
+                self.env.error(f"ch {ch}: bytes after the last symbol of its half are not 0: {tail.hex()}")
+            job.expect = records.expected_job(header, llrs, maxstar_table=self.maxstar, ch=ch)
+            self.log.info("ch %d: fetch of unit %d seen, model expects %s after %d iterations", ch,
+                          job.unit, records.STATUS_NAMES[job.expect.status],
+                          job.expect.status_fields["iterations"])
+
+    # Completion check
+    def _on_write(self, address, data):
+        base = self.layout["comp_base"]
+        slots = 1 << self.layout["comp_log2"]
+        end = address + len(data)
+        if end <= base or address >= base + slots * records.COMP_BYTES:
+            return
+        first = (max(address, base) - base) // records.COMP_BYTES
+        last = (min(end, base + slots * records.COMP_BYTES) - 1 - base) // records.COMP_BYTES
+        for slot in range(first, last + 1):
+            self._complete(slot)
+
+    def _complete(self, slot):
+        layout = self.layout
+        log2 = layout["comp_log2"]
+        want_slot = self.count % (1 << log2)
+        want_phase = 1 - ((self.count >> log2) & 1)
+        self.count += 1
+        raw = self.mem.read(layout["comp_base"] + slot * records.COMP_BYTES, records.COMP_BYTES)
+        comp = records.parse_comp(raw)
+        ch = comp["ch"]
+        tag = f"completion {self.count - 1} (slot {slot}, ch {ch})"
+        if slot != want_slot:
+            self.env.error(f"{tag}: written to slot {slot}, expected slot {want_slot}")
+        queue = self.pending.get(ch)
+        if not queue:
+            self.env.error(f"{tag}: no job of channel {ch} is expected: {comp}")
+            return
+        job = queue.popleft()
+
+        # Build the expected result
+        if job.status is not None:
+            expect = records.JobExpect(ch, 0, job.status, None, {"status": job.status, "ch": ch})
+        elif job.expect is None:
+            if job.stored:
+                seen = ", ".join(f"{a:#x}" for a in self.reads)
+                self.env.error(f"{tag}: decoded job completed without a fetch of its header at "
+                               f"{self.header_address(job):#x} (last read bursts {seen or 'none'})")
+            queue = self.to_fetch.get(ch)
+            if queue and job in queue:
+                queue.remove(job)
+            return
+        else:
+            expect = job.expect
+        self.decode_checked += 1
+
+        # Compare the completion entry
+        want = expect.comp_fields(want_slot, want_phase)
+        got = {name: comp[name] for name in want}
+        if got != want or comp["reserved"] != 0 or comp["reserved_flags"] != expect.comp_flags:
+            self.env.error(f"{tag}: completion entry {comp}, expected {want} flags {expect.comp_flags}")
+
+        # Compare the status record
+        raw = self.mem.read(layout["status_base"] + slot * records.STATUS_BYTES, records.STATUS_BYTES)
+        if raw != expect.status_record():
+            self.env.error(
+                f"{tag}: status record\n got      {records.parse_status(raw)}\n"
+                f" expected {records.parse_status(expect.status_record())}")
+
+        # Compare the payload of a decoded job
+        if expect.payload is not None:
+            raw = self.mem.read(layout["payload_base"] + slot * records.PAYLOAD_SLOT_BYTES,
+                                len(expect.payload))
+            if raw != expect.payload:
+                wrong = sum(bin(a ^ b).count("1") for a, b in zip(raw, expect.payload))
+                self.env.error(f"{tag}: payload differs from the model in {wrong} bits")
+            rest = self.mem.read(layout["payload_base"] + slot * records.PAYLOAD_SLOT_BYTES + len(expect.payload),
+                                 records.PAYLOAD_SLOT_BYTES - len(expect.payload))
+            if rest != bytes([PAYLOAD_FILL]) * len(rest):
+                self.env.error(f"{tag}: payload slot written past byte {len(expect.payload)}")
+
+        # Check that the test itself is sound
+        if job.source != "model":
+            pass
+        elif job.require is not None and expect.status != job.require:
+            self.env.error(f"{tag}: the model gives {records.STATUS_NAMES[expect.status]}, "
+                           f"the test requires {records.STATUS_NAMES[job.require]}")
+        if job.source == "model" and job.require == records.STATUS_OK and job.info is not None \
+                and expect.payload is not None:
+            if expect.payload != records.payload_bytes(job.info):
+                self.env.error(f"{tag}: the model's payload is not the transmitted one")
+        self.log.info("%s: %s, %d iterations, early stop %d", tag,
+                      records.STATUS_NAMES.get(comp["status"], comp["status"]),
+                      expect.status_fields.get("iterations", 0),
+                      (expect.status_fields.get("flags", 0) >> 1) & 1)
+        self.env.progress.set()
+
+    def final_check(self):
+        missing = [(ch, job.status) for ch, queue in self.pending.items() for job in queue]
+        if missing:
+            self.env.error(f"{len(missing)} expected jobs never completed: {missing[:8]}")
+
+
+# Memory map of the tests, every area inside the model's 16 MB
+DEFAULT_LAYOUT = {
+    "ring_base": 0x100000,
+    "ring_size": 2,
+    "payload_base": 0x800000,
+    "status_base": 0x900000,
+    "comp_base": 0xA00000,
+    "comp_log2": 4,
+}
+DEFAULT_MAXSTAR = [5, 4, 3, 2, 2, 1, 1, 0]
+RESET_CYCLES = 16
+BRING_UP_CYCLES = 400_000
+
+
+class ModelUnavailable(AssertionError):
+    pass
+
+
+def front_end_config(**changes):
+    """Front-end configuration of the model (cfg_t fields) with its default tables."""
+    try:
+        from model import frontend
+    except Exception as exc:
+        raise ModelUnavailable(f"model.frontend does not import: {exc}") from exc
+    cfg = frontend.Config(**changes)
+    if cfg.mf_coef is None:
+        raise ModelUnavailable("model.frontend.Config has no default matched-filter table")
+    return cfg
+
+
+def model_spills(cfg, ch, re_samples, im_samples):
+    """Header and LLRs of every burst the front-end model spills for one channel."""
+    try:
+        from model import frontend
+    except Exception as exc:
+        raise ModelUnavailable(f"model.frontend does not import: {exc}") from exc
+    if not hasattr(frontend, "run_channel"):
+        raise ModelUnavailable("model.frontend has no run_channel(ch, samples, cfg)")
+    samples = list(zip((int(v) for v in re_samples), (int(v) for v in im_samples)))
+    try:
+        run = frontend.run_channel(ch, samples, cfg)
+    except Exception as exc:
+        raise ModelUnavailable(f"model.frontend.run_channel failed: {type(exc).__name__}: {exc}") from exc
+    return [(bytes(b.header), [int(v) for v in b.llrs]) for b in run.bursts]
+
+
+class Env:
+    """Clock, reset, bus models, register helper and scoreboard of one test."""
+
+    def __init__(self, dut, seed, layout=None, maxstar=None, frame_cycles=NUM_CH * SAMPLE_CYCLES,
+                 packed=False):
+        self.dut = dut
+        self.seed = seed
+        self.log = logging.getLogger("cocotb.env")
+        self.errors = []
+        self.deferred = []
+        self.progress = Event()
+        self.layout = dict(DEFAULT_LAYOUT, **(layout or {}))
+        self.maxstar_en = int(os.environ.get("FOL_MAXSTAR_EN", "1"))
+        self.maxstar_regs = list(DEFAULT_MAXSTAR if maxstar is None else maxstar)
+        self.maxstar = self.maxstar_regs if self.maxstar_en else None
+        self.rng = random.Random(seed)
+
+        cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_NS, unit="ns").start())
+        dut.rst_n.value = 0
+        self.source = ChannelizerSource(dut, frame_cycles, packed)
+        self.mem = MemoryModel(dut)
+        self.apb = ApbDriver(dut)
+        self.regs = None
+        self.rules = AxiRulesMonitor(dut, self)
+        self.scoreboard = Scoreboard(self, self.mem, self.layout, self.maxstar)
+        self.rules.read_listeners.append(self.scoreboard.on_read_burst)
+        slots = 1 << self.layout["comp_log2"]
+        self.mem.write(self.layout["payload_base"], bytes([PAYLOAD_FILL]) * (slots * records.PAYLOAD_SLOT_BYTES))
+        self.completions_seen = 0
+        self._tail_task = None
+        self.watchdog = Watchdog(self, BRING_UP_CYCLES)
+
+    def error(self, message, defer=False):
+        """Record a failure. A deferred one lets the test run on and fails it at the end."""
+        self.log.error(message)
+        (self.deferred if defer else self.errors).append(message)
+
+    def check(self, final=False):
+        errors = self.errors + [f"testbench listener failed: {f}" for f in self.mem.failures]
+        errors += self.deferred if final else []
+        if errors:
+            raise AssertionError(f"{len(errors)} errors, first: {errors[0]}")
+
+    def summary(self):
+        sb = self.scoreboard
+        return (f"{sb.count} completions, {sb.outstanding()} jobs outstanding, "
+                f"{self.source.pending()} samples unsent, {self.mem.writes} writes, {self.mem.reads} reads")
+
+    async def reset(self, cycles=RESET_CYCLES):
+        self.dut.rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    async def wait_ready(self, max_cycles=4 * INIT_CYCLES):
+        """Wait for TREADY after the context initialization."""
+        for _ in range(max_cycles):
+            await ReadOnly()
+            if self.dut.s_axis_tready.value == 1:
+                await RisingEdge(self.dut.clk)
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"TREADY still low {max_cycles} cycles after reset")
+
+    async def configure(self, cfg, profiles, channels, ch_profile=None):
+        """Program the block the way software would and enable the channels."""
+        from regmap import Registers
+
+        self.regs = Registers(self.apb, self.dut)
+        self.cfg = cfg
+        await self.regs.set_layout(self.layout)
+        await self.regs.set_front_end(cfg, self.maxstar_regs)
+        for index, profile in profiles.items():
+            result = await self.regs.commit_profile(index, profile)
+            if result != self.regs.const("COMMIT_DONE"):
+                raise AssertionError(f"commit of profile {index} gave result {result}")
+            cfg.prof[index] = [profile, profile]
+        for ch in channels:
+            index = (ch_profile or {}).get(ch, 0)
+            await self.regs.set_channel_profile(ch, index)
+            cfg.ch_profile[ch] = index
+        await self.regs.write("INT_ENABLE", self.regs.const("INT_ALL"))
+        await self.regs.set_channels(channels)
+        await self.regs.write("CTRL", self.regs.const("CTRL_ENABLE"))
+        self.completions_seen = 0
+        if self._tail_task is None:
+            self._tail_task = cocotb.start_soon(self._software_tail())
+
+    async def _software_tail(self):
+        """Hand completion slots back the way software would.
+
+        COMP_TAIL only follows COMP_HEAD. An entry is visible in memory a few
+        cycles before COMP_HEAD counts it, and a tail ahead of the head would
+        make the ring look full.
+        """
+        while True:
+            await self.progress.wait()
+            self.progress.clear()
+            for _ in range(100):
+                if self.regs is None:
+                    break
+                head = await self.regs.read("COMP_HEAD")
+                if head != self.completions_seen:
+                    self.completions_seen = head
+                    await self.regs.write("COMP_TAIL", head)
+                if head == self.scoreboard.count & 0xFFFF:
+                    break
+                await Timer(cycles_ns(16), "ns")
+
+    async def wait_jobs(self, max_cycles, poll_cycles=2000):
+        """Wait until every expected job has completed, then for stray completions."""
+        waited = 0
+        while self.scoreboard.outstanding() or self.source.pending():
+            self.check()
+            if waited >= max_cycles:
+                raise WatchdogExpired(f"watchdog expired after {waited} cycles ({self.summary()})")
+            await Timer(cycles_ns(poll_cycles), "ns")
+            waited += poll_cycles
+        await Timer(cycles_ns(4 * poll_cycles), "ns")
+        self.scoreboard.final_check()
+        self.check(final=True)
