@@ -58,6 +58,7 @@ test:
 
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --python $(abspath $(PYTHON))
+	$(PYTHON) dv/mutants/equiv/equiv.py
 
 clean:
 	rm -rf $(BUILD)

@@ -53,65 +53,68 @@ that is not yet in the suite is listed in the README's known issues.
      - medium
      - A pipelined CORDIC whose work spreads over the channel's following
        slots.
-     - top-level test with every test channel starting a burst in the same
-       symbol
+     - ``same_symbol`` in ``dv/tests/top`` (both builds)
    * - R6
      - With an all-zero pilot pattern given as alpha, the absolute sign of a
        pilot group depends on the parity of the data before it.
      - high
      - Patterns are PAM signs p, the transmitter picks alpha to produce
        them, and the inner trellis keeps only branches that produce them.
-     - top-level test with random data and an all-zero pilot pattern
+     - ``zero_pilot_pattern`` in ``dv/tests/top``
    * - R7
      - A 16-byte header puts data halves across 4 KB and across the ring's
        end.
      - high
      - 32-byte headers, 32-byte reservations, 4 KB ring base and size,
        16-byte halves, and fetch reads split at 4 KB and at the ring's end.
-     - ring-wrap tests in ``dv/tests/spill`` and at the top level, and the
-       4 KB assertions on the AXI port
+     - ``ring_wrap_and_returns`` in ``dv/tests/spill``, ``ring_wrap`` in
+       ``dv/tests/top``, and the 4 KB assertions on the AXI port
    * - R8
      - A queued job decodes with a profile committed after its burst, and a
        commit mid-burst makes spill overrun its reservation.
      - high
      - Self-contained 32-byte headers, two profile copies, and commits only
        to the copy no channel holds.
-     - commit tests in ``dv/tests/regs`` and the top-level commit test
+     - commit tests in ``dv/tests/regs`` and ``profile_commit`` in
+       ``dv/tests/top``
    * - R9
      - A job's first iteration reads the previous job's extrinsics and
        decisions and stops early.
      - medium
      - The inner a priori is forced to 0 in iteration 1, and early stop is
        possible from iteration 2 on.
-     - top-level test with the same payload on consecutive jobs
+     - ``same_payload`` in ``dv/tests/top``
    * - R10
      - Ring space of jobs that complete without a fetch is never returned.
      - high
      - A job returns its space in per-channel order when it leaves the
        queue side, fetched or not.
-     - ``dv/tests/jobq`` return order, SLVERR and reset tests with
-       sustained traffic
+     - return-order and abort cases in ``dv/tests/jobq``,
+       ``spill_slverr`` in ``dv/tests/top``
    * - R11
      - A burst ending on the cycle its channel is reset escapes the abort
        while waiting for its write responses or in the pending slot.
      - high
      - A reset aborts every job of the channel created before it takes
        effect, wherever the job is.
-     - ``dv/tests/spill`` and ``dv/tests/jobq`` abort cases
+     - ``channel_resets`` in ``dv/tests/spill``, ``aborts_everywhere`` in
+       ``dv/tests/jobq``
    * - R12
      - The checker accepts K = 1,032 and coefficient sets whose generator
        emits addresses beyond N.
      - high
      - The checker enforces the ranges of K, f1, f2, D and P and the symbol
        limit before the bijection check.
-     - ``dv/tests/ilv`` checker refusals, register commit tests
+     - checker refusals in ``dv/tests/ilv``, ``regs_commit_real_checker``
+       in ``dv/tests/regs``
    * - R13
      - A reset with AXI transactions outstanding leaves stale beats and
        responses.
      - medium
      - ``i_rst_n`` is also ARESETn of the manager, and a block-only reset
        must follow ``CTRL.QUIESCE`` and ``STATUS.IDLE``.
-     - top-level reset tests
+     - ``reset_mid_traffic`` in ``dv/tests/top``. The quiesce and
+       block-only reset sequence has no top-level test yet.
    * - R14
      - With mixed burst lengths at worst alignment, a channel sending short
        bursts loses bursts while its pending slot waits.
@@ -126,39 +129,45 @@ that is not yet in the suite is listed in the README's known issues.
      - high
      - The LLR scale is capped so the nominal amplitude stays inside the
        6-bit range, and the ISI weight follows the capped scale.
-     - ``dv/tests/mf`` saturation case, fol_siso high-SNR case
+     - ``mf_saturation`` in ``dv/tests/mf``, ``saturated_llrs`` in
+       ``dv/tests/siso``, ``llr_saturation`` in ``dv/tests/top``
    * - S2
      - A false detection before a true preamble overwrites the search
        history, and the real burst is missed.
      - high
      - See the acquisition section of the interface specification for the
        candidate rule.
-     - ``dv/tests/acq`` false-candidate case
+     - ``acq_larger_peak_replaces`` and ``acq_preamble_like_noise`` in
+       ``dv/tests/acq``, ``false_alarm`` in ``dv/tests/top``
    * - S3
      - Normalization against a state that the pilots made unreachable clips
        every metric and erases the known state.
      - high
      - The reference state follows a legal path through the known
        symbols.
-     - fol_siso test with lead and pilots ending in -1, -1
+     - ``short_burst_long_pilots`` (pilot group ending in -1, -1) and
+       ``negative_isi_weight`` (start state -1, -1) in ``dv/tests/siso``
    * - S4
      - With a CRC initial value of 0, a blocked burst decodes to all zeros
        and passes the CRC.
      - high
      - The CRC starts at 0xFFFF, and the bit order and the absence of a
        final XOR are specified.
-     - top-level test with all data LLRs zero expecting CRC_FAIL
+     - ``zero_data_llrs`` in ``dv/tests/top`` (both builds) and the model
+       test of all-zero LLRs
    * - S5
      - A new job overtakes its channel's pending job and frees ring space
        that the pending job still needs.
      - high
      - A new entry goes straight to the queue only when no pending slot is
        occupied.
-     - ``dv/tests/spill`` pending-order case
+     - ``pending_slots_and_drop`` and ``resets_of_pending_entries`` in
+       ``dv/tests/spill``
    * - S6
      - A channel that stops receiving samples can never be reset, so it
        holds its profile copy and blocks commits.
      - medium
      - Pending resets use slots that have no sample, and any change of a
        channel's enable requests the same reset.
-     - ``dv/tests/ingress`` silent-channel reset case
+     - ``reset_tokens`` in ``dv/tests/ingress``, the enable tests in
+       ``dv/tests/regs``

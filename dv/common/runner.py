@@ -79,7 +79,11 @@ def run(
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])}
     env.update(extra_env or {})
     print(f"running {test_module} on {toplevel} in {build_dir}", flush=True)
+    # Keep the results file in the build folder, one per process, so parallel
+    # and mutant runs never read each other's verdicts
+    results_xml = build_dir / f"results-{os.getpid()}-{test_module}.xml"
     results = runner.test(
+        results_xml=str(results_xml),
         test_module=test_module,
         hdl_toplevel=toplevel,
         build_dir=str(build_dir),

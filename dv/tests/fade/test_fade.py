@@ -43,6 +43,16 @@ async def run_stream(drv, cfg, slots, rec, ch=6, label=""):
     return outputs
 
 
+def with_accumulator(rec, value):
+    """Set both group accumulator parts of a record."""
+    view = fe.rec_view(rec)
+    mask = (1 << 64) - 1
+    st = fe.FADE_SLICE.unpack((view >> fe.FADE_BASE) & mask)
+    st["acc_re"] = st["acc_im"] = value
+    view = (view & ~(mask << fe.FADE_BASE)) | (fe.FADE_SLICE.pack(st) << fe.FADE_BASE)
+    return fe.make_rec(fe.rec_common(rec), view)
+
+
 def wrap(angle):
     return (angle + np.pi) % (2 * np.pi) - np.pi
 
@@ -170,6 +180,48 @@ async def fade_reset_mid_burst(dut):
     dut._log.info("reset in slot %d, resuming in the first cycle after reset", cut)
     more = await run_stream(drv, cfg, slots[cut:], rec, label="after")
     assert len(more) == len(slots) - cut
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fade_strong_signal(dut):
+    """A clean burst far above the nominal level fills the pattern accumulators, bit-exact with the model."""
+    profile = tx.with_profile(PROFILE, lead_len=32, d=128, p=16, pilot_pat=0x0)
+    cfg = su.make_config(profile, fade_slope_max=63, fade_shift=6)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(51)
+    burst = tx.random_burst(rng, profile)
+
+    # Drive eight times the nominal level, so every pattern product clips at 63
+    slots = su.slot_groups(su.burst_interpolants(burst, rng, phase=0.4, level=8 * su.LEVEL), rng)
+    outputs = await run_stream(drv, cfg, slots, su.detection_record(), label="strong")
+    gains = [gain_of(tok.rec)[0] for _, tok in outputs]
+    peak = max(max(abs(g.real), abs(g.imag)) for g in gains)
+    dut._log.info("strong signal: %d slots match the model, peak gain component %d", len(outputs), peak)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fade_accumulator_limits(dut):
+    """Records entered with the group accumulators at their 12-bit limits saturate as the model does."""
+    profile = tx.with_profile(PROFILE, lead_len=32, d=128, p=16, pilot_pat=0x0)
+    cfg = su.make_config(profile, fade_slope_max=63, fade_shift=6)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(52)
+    burst = tx.random_burst(rng, profile)
+    slots = su.slot_groups(su.burst_interpolants(burst, rng, phase=0.4, level=8 * su.LEVEL), rng)
+
+    # Run the burst in pieces, each from a record at the upper or lower limit
+    rec = su.detection_record()
+    piece_len = 12
+    for start in range(0, len(slots), piece_len):
+        limit = 2047 if (start // piece_len) % 2 == 0 else -2048
+        piece = slots[start:start + piece_len]
+        outputs = await run_stream(drv, cfg, piece, with_accumulator(rec, limit),
+                                   label=f"limit {limit} from slot {start}")
+        rec = count_strobes(outputs[-1][1].rec, outputs[-1][0])
+    dut._log.info("accumulator limits: %d pieces of %d slots match the model",
+                  -(-len(slots) // piece_len), piece_len)
 
 
 def test_fade():

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Equivalence proofs for mutants that no test can kill."""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+
+import mutants  # noqa: E402
+
+BUILD = ROOT / "build" / "equiv"
+
+# Module under proof, signals left unmatched, observers and induction depth.
+# An observer is a kept wire added to gold and gate alike. It drives nothing,
+# so it only adds its own equality to the induction hypothesis. A proof that
+# needs an invariant of the original design alone runs as an sby job instead.
+PROOFS = {
+    "M07": {
+        "module": "fol_spill",
+        "unmatched": ["b_valid_r"],
+        "observers": [],
+        "seq": 1,
+    },
+    "M14": {
+        "module": "fol_spill",
+        "unmatched": ["b_valid_r"],
+        "observers": [],
+        "seq": 1,
+    },
+    "M17": {
+        "module": "fol_siso_ctrl",
+        "unmatched": ["lq_sign_r"],
+        "observers": [],
+        "seq": 1,
+    },
+    "M22": {
+        "module": "fol_ilv_chk",
+        "sby": "m22.sby",
+    },
+    "M24": {
+        "module": "fol_spill",
+        "unmatched": [],
+        "observers": [],
+        "seq": 1,
+    },
+    "M26": {
+        "module": "fol_out",
+        "unmatched": ["w_sent_r", "w_sent_nxt", "burst_done"],
+        "observers": [
+            "(* keep *) logic w_sent_live;",
+            "assign w_sent_live = ((state_r == OUT_PAYLOAD) || (state_r == OUT_STATUS)"
+            " || (state_r == OUT_DATA_B)) && w_sent_r;",
+        ],
+        "seq": 1,
+    },
+    "M27": {
+        "module": "fol_acq",
+        "unmatched": ["div_neg_r"],
+        "observers": [
+            "(* keep *) logic div_neg_live;",
+            "assign div_neg_live = (div_busy_r || (div_quot_r != '0)) && div_neg_r;",
+        ],
+        "seq": 1,
+    },
+    "M29": {
+        "module": "fol_acq",
+        "unmatched": ["cross_r", "capture", "view_next"],
+        "observers": [
+            "(* keep *) logic cross_live;",
+            "assign cross_live = (cyc_r > CYC_THRESHOLD) && (cyc_r < CYC_LAST) && cross_r;",
+        ],
+        "seq": 1,
+    },
+}
+
+
+# Cut out the RAM wrappers as black boxes, and the multipliers both sides share.
+# Every cut output becomes one free value seen by gold and gate alike, which can
+# only make a proof fail, never hide a difference. The RAM ports of the units
+# proved here connect to named signals, so the RAM inputs are still compared.
+RAMS = ["fol_ram_sp", "fol_ram_1r1w"]
+
+
+def source_files(rtl):
+    """List the default build's sources, rooted at rtl."""
+    names = (ROOT / "rtl" / "fol.f").read_text().split()
+    return [str(rtl / Path(name).name) for name in names]
+
+
+def add_observers(path, lines):
+    """Insert observer lines ahead of the last endmodule."""
+    if not lines:
+        return
+    text = path.read_text()
+    cut = text.rindex("endmodule")
+    body = "".join(f"  {line}\n" for line in lines)
+    path.write_text(text[:cut] + body + "\n" + text[cut:])
+
+
+def prepare(row, proof, work):
+    """Make the gold and gate copies of rtl/ and the proof script."""
+    shutil.rmtree(work, ignore_errors=True)
+    for side in ("gold", "gate"):
+        shutil.copytree(ROOT / "rtl", work / side)
+        add_observers(work / side / Path(row["file"]).name, proof["observers"])
+
+    # Apply the mutant line to the gate copy only
+    target = work / "gate" / Path(row["file"]).name
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        raise SystemExit(f"equiv: {row['id']} line {row['line']} no longer holds the old text")
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    (work / "unmatched.txt").write_text("".join(name + "\n" for name in proof["unmatched"]))
+    module = proof["module"]
+    cuts = " ".join(f"--blackboxed-module {name}" for name in RAMS)
+    script = []
+    for side in ("gold", "gate"):
+        script += [
+            f"read_slang {' '.join(source_files(work / side))} --top {module} -DSYNTHESIS {cuts}",
+            f"hierarchy -top {module}",
+            "proc",
+            "flatten",
+            "memory_map",
+            "opt_clean",
+            f"rename {module} {side}",
+            f"design -stash {side}",
+        ]
+    script += [
+        "design -copy-from gold -as gold gold",
+        *(f"design -copy-from gold {name}" for name in RAMS),
+        "design -copy-from gate -as gate gate",
+        "equiv_make -blacklist unmatched.txt gold gate equiv",
+        "hierarchy -top equiv",
+        "opt_merge",
+        "cutpoint t:$mul c:*_gold c:*_gate %u %d",
+        f"equiv_induct -ignore-unknown-cells -seq {proof['seq']}",
+        "equiv_status -assert",
+    ]
+    (work / "proof.ys").write_text("\n".join(script) + "\n")
+
+
+def prove(row):
+    proof = PROOFS[row["id"]]
+    work = BUILD / row["id"]
+    print(f"equiv: {row['id']} {row['file']}:{row['line']} on {proof['module']}", flush=True)
+
+    # Refuse a row whose line has moved, as its proof no longer applies
+    lines = (ROOT / row["file"]).read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        print(f"equiv: {row['id']} line {row['line']} no longer holds the old text", flush=True)
+        return False
+
+    env = dict(os.environ, TMPDIR="/tmp")
+    start = time.monotonic()
+
+    # Run either the sby job or the induction on gold and gate
+    if "sby" in proof:
+        shutil.rmtree(work, ignore_errors=True)
+        work.parent.mkdir(parents=True, exist_ok=True)
+        command = ["sby", "-f", "-d", str(work), proof["sby"]]
+        log = work / "logfile.txt"
+        cwd = Path(__file__).resolve().parent
+    else:
+        prepare(row, proof, work)
+        command = ["yosys", "-q", "-l", "proof.log", "proof.ys"]
+        log = work / "proof.log"
+        cwd = work
+    result = subprocess.run(command, cwd=cwd, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, env=env)
+
+    seconds = time.monotonic() - start
+    verdict = "proved" if result.returncode == 0 else "not proved"
+    print(f"equiv: {row['id']} {verdict} in {seconds:.0f} s (log {log})", flush=True)
+    return result.returncode == 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="mutant ids; all with a proof when empty")
+    args = parser.parse_args()
+    rows = {row["id"]: row for row in mutants.read_table()}
+    ids = args.ids or sorted(PROOFS)
+    unknown = [name for name in ids if name not in PROOFS or name not in rows]
+    if unknown:
+        print(f"equiv: no proof set up for {' '.join(unknown)}")
+        return 1
+    failed = [name for name in ids if not prove(rows[name])]
+    print(f"{len(ids) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
