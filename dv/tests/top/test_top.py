@@ -34,6 +34,7 @@ LEAD_IN = 256
 # With less, the model's acquisition has not refilled its history in time and
 # misses the next preamble.
 SHORT_GAP = 64.0
+ACQ_REFILL_GAP = 160.0
 
 FADE_EN = os.environ.get("FOL_FADE_EN", "1") == "1"
 
@@ -384,8 +385,9 @@ async def axi_backpressure(dut):
     profile = profile_with()
     env, cfg = await bring_up(dut, 22, {0: profile}, [12, 13], backpressure=True)
     traffic = Traffic(env, 22)
+    # Leave acquisition its 128 samples of history between the bursts
     for ch in (12, 13):
-        traffic.add(ch, profile, count=2, gap=(SHORT_GAP, SHORT_GAP + 40.0))
+        traffic.add(ch, profile, count=2, gap=(ACQ_REFILL_GAP, ACQ_REFILL_GAP + 40.0))
     traffic.start(cfg)
     await finish(env, traffic, run_cycles(traffic, env))
 
