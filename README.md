@@ -58,6 +58,7 @@ The lean build sets `FADE_EN = 0` and `MAXSTAR_EN = 0`.
 - `doc/design_review.rst`: the review findings, their fixes and the tests that
   cover them.
 - `doc/synthesis.rst`: the RAM report and the ASAP7 synthesis flow.
+- `doc/verification.rst`: the mutants, their proofs and their waiver.
 - `sw/fol_regs.h`: the register header for software.
 
 ## Running the checks
@@ -79,6 +80,11 @@ make ci PYTHON=build/venv/bin/python
 | `make ram-report` | lists every RAM wrapper by unit and fails above 160,000 bits |
 | `make test` | every cocotb unit and top-level test and the model's own tests, through pytest on all cores |
 | `make mutants` | the mutants of the units whose tests pass (see `dv/mutants/mutants.tsv`) |
+
+On the last full run of `.ci/run` (about 17 minutes on 8 cores), `make test`
+gave 98 passed and 3 expected failures, which are the known issues below, and
+`make mutants` killed 21 of the 30 mutants, with 8 proved equivalent and 1
+waived (`doc/verification.rst`).
 
 `make synth` (outside CI, about 17 minutes a build) synthesizes both builds
 with OpenROAD-flow-scripts for ASAP7 and reports area and timing by unit.
@@ -137,8 +143,12 @@ lose margin. `make pnr` is not built yet.
   in `CNT_PEND_DROP`.
 - Results of jobs that complete without decoding (ABORTED, SPILL_ERROR,
   FETCH_ERROR) carry the channel and status only, with the sequence number 0.
-- `make test` takes longer than the ten minutes aimed at, because the
-  top-level tests simulate whole bursts at the channel cadence.
+- `make test` takes about 11 minutes on 8 cores, longer than the ten minutes
+  aimed at, because the top-level tests simulate whole bursts.
+- The quiesce and block-only reset sequence has no top-level test yet. The
+  top-level reset test covers `i_rst_n` in mid-traffic.
+- The mutant survivor M25 is waived: it differs only if a held profile copy
+  changes in mid-burst, which fol_regs never allows, and no proof was made.
 - Not built yet: the coverage and formal targets, `make pnr`, the fixed-point
   and synchronization loss measurements, the 128-channel load test, and
   top-level tests in fading channels.
