@@ -13,9 +13,10 @@ Job queue
 ~~~~~~~~~
 
 The queue holds 64 job entries in arrival order. An entry (``job_entry_t``)
-gives the channel, the ring position of the header (``hdr_off``, in 32-byte
-units), the size of the reservation (``size``, in 32-byte units, header
-included), the spill error flag and an aborted flag. The queue accepts an
+gives the channel, the burst sequence number (``seq``, the value that
+fol_spill writes into the header's seq field), the ring position of the header
+(``hdr_off``, in 32-byte units), the size of the reservation (``size``, in
+32-byte units, header included), the spill error flag and an aborted flag. The queue accepts an
 entry whenever it holds fewer than 64 entries (``o_job_ready`` high). A full
 queue only holds fol_spill off. fol_spill then keeps the entry in the
 channel's pending slot, and nothing is lost inside the queue.
@@ -91,8 +92,9 @@ Header fields used
 ~~~~~~~~~~~~~~~~~~
 
 The decoder takes these fields from the header and ignores every other field
-and every bit above the widths given. The channel comes from the job entry,
-and the error flag from the entry's spill error flag, not from the header.
+and every bit above the widths given. The channel and the sequence number come
+from the job entry, and the error flag from the entry's spill error flag, not
+from the header.
 
 .. list-table::
    :header-rows: 1
@@ -125,7 +127,7 @@ and the error flag from the entry's spill error flag, not from the header.
    * - ISI weight
      - 7:0
      - inner branch metric
-   * - sequence, SNR, frequency, timing
+   * - SNR, frequency, timing
      - 15:0
      - copied into the result of a decoded job
 
@@ -206,7 +208,7 @@ earlier job that is still being fetched or decoded.
 
    * - Result field
      - Value
-   * - channel
+   * - channel, sequence
      - from the job entry, for every result
    * - status
      - OK, CRC_FAIL, SPILL_ERROR, ABORTED or FETCH_ERROR
@@ -214,13 +216,15 @@ earlier job that is still being fetched or decoded.
      - 1 for OK and CRC_FAIL, 0 otherwise
    * - iterations, CRC flag, early-stop flag
      - as in the iterations section when decoded, 0 otherwise
-   * - sequence, K, spilled symbols, SNR, frequency, timing
+   * - K, spilled symbols, SNR, frequency, timing
      - from the header when decoded, 0 otherwise
 
 A job that was not decoded has no payload, and its status record carries
-only the status and the channel, every other field being 0. Note that this
-holds even when the header had been read before the job failed or was
-aborted.
+only the status, the channel and the sequence number, every other field being
+0. Note that this holds even when the header had been read before the job
+failed or was aborted. Because the sequence number travels with the entry,
+you can match every result to its burst, whatever its status, and the result
+of a decoded job carries the same number as its header.
 
 ``CNT_FETCH_ERR`` and ``CNT_ABORTED`` count results with status FETCH_ERROR
 and ABORTED, one per result, in the cycle before the result is offered to

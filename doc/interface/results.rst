@@ -4,7 +4,9 @@ Results
 fol_out writes the outcome of every job to memory: the payload of a decoded
 job, a status record and a completion entry. It takes one job at a time from
 fol_jobq, in completion order, and finishes it before it takes the next. All
-its writes use AWID 1.
+its writes use AWID 1. The status record and the completion entry of every
+job carry its channel and burst sequence number, also for ABORTED,
+SPILL_ERROR and FETCH_ERROR.
 
 Sequence of one job
 ~~~~~~~~~~~~~~~~~~~
