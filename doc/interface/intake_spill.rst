@@ -371,9 +371,9 @@ Job entries
 ~~~~~~~~~~~
 
 When the header write's response arrives, the burst's job entry is made:
-``ch``, ``hdr_off`` = H, ``size``, ``err`` = the error flag (including this
-response) and ``aborted`` (see Channel reset). Entries are placed one at a
-time:
+``ch``, ``seq`` (as in the header), ``hdr_off`` = H, ``size``, ``err`` = the
+error flag (including this response) and ``aborted`` (see Channel reset).
+Entries are placed one at a time:
 
 1. If no pending slot is occupied, the entry is offered on ``o_job`` for
    exactly one cycle. If ``i_job_ready`` is high in that cycle, it enters the
@@ -444,6 +444,6 @@ Storage
      - 256 × 96
      - one 16-symbol half of 6-bit LLRs per word
    * - Ring state (fol_spill)
-     - 128 × 64
+     - 128 × 80
      - W, U, size of the burst being stored, pending slot (position, size,
-       err, aborted)
+       sequence, err, aborted)
