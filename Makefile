@@ -8,7 +8,8 @@ export TMPDIR := /tmp
 LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
-.PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test model-test clean
+.PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test model-test clean \
+	link link-fixed link-sync link-fade
 
 all: ci
 
@@ -62,3 +63,22 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Link measurements on the model, outside CI
+LINK_ARGS ?=
+
+link:
+	@status=0; \
+	for target in link-fixed link-sync link-fade; do \
+	  $(MAKE) --no-print-directory $$target || status=1; \
+	done; \
+	exit $$status
+
+link-fixed:
+	$(PYTHON) dv/link/fixed_loss.py --jobs $(JOBS) $(LINK_ARGS)
+
+link-sync:
+	$(PYTHON) dv/link/sync_loss.py --jobs $(JOBS) $(LINK_ARGS)
+
+link-fade:
+	$(PYTHON) dv/link/fade.py --jobs $(JOBS) $(LINK_ARGS)
