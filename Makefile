@@ -13,7 +13,9 @@ YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 all: ci
 
-ci: lint elab ram-report test mutants
+ci: lint elab ram-report
+	$(MAKE) --no-print-directory -j2 test synth-lean
+	$(MAKE) --no-print-directory mutants
 
 lint: lint-default lint-lean
 
@@ -45,7 +47,15 @@ elab-lean:
 	  hierarchy -check -top fol_top; proc; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
-.PHONY: ram-report synth mutants
+.PHONY: ram-report synth synth-lean synth-yosys mutants
+
+# Generic Yosys synthesis of the lean build, run in CI beside the tests
+synth-lean:
+	bash syn/yosys_synth.sh lean
+
+synth-yosys:
+	bash syn/yosys_synth.sh default
+	bash syn/yosys_synth.sh lean
 
 ram-report:
 	@mkdir -p $(BUILD)/synth
