@@ -144,7 +144,7 @@ def read_table():
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
         handle.write(TABLE_NOTE + "\n")
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -176,6 +176,43 @@ def draw(args):
         )
     write_table(rows)
     print(f"mutants: table has {len(rows)} rows, {len(picked)} drawn now")
+
+
+def relocate(args):
+    """Follow each row's line to where an edit moved it; report lines that are gone."""
+    rows = read_table()
+    gone = []
+    moved = 0
+    for row in rows:
+        # Search the row's file first, then the other files of its unit
+        unit_files = sorted((ROOT / "rtl").glob(row["unit"] + "*.sv"))
+        first = ROOT / row["file"]
+        files = ([first] if first.exists() else []) + [path for path in unit_files if path != first]
+        found = None
+        for path in files:
+            texts = [text.strip() for text in path.read_text().splitlines()]
+            hits = [number for number, text in enumerate(texts, start=1) if text == row["old"]]
+            if len(hits) == 1:
+                found = (path.relative_to(ROOT).as_posix(), str(hits[0]))
+                break
+            if len(hits) > 1:
+                # Take the occurrence nearest the recorded line in its own file
+                target = int(row["line"])
+                nearest = min(hits, key=lambda number: abs(number - target))
+                found = (path.relative_to(ROOT).as_posix(), str(nearest))
+                break
+        if found is None:
+            gone.append(row["id"])
+            continue
+        if (row["file"], row["line"]) != found:
+            print(f"{row['id']} moved from {row['file']}:{row['line']} to {found[0]}:{found[1]}")
+            row["file"], row["line"] = found
+            moved += 1
+    write_table(rows)
+    for ident in gone:
+        print(f"{ident} line gone")
+    print(f"mutants: {moved} rows moved, {len(gone)} lines gone")
+    return 1 if gone else 0
 
 
 def run_one(row, python):
@@ -246,6 +283,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw", help="add drawn rows to the table")
     draw_parser.add_argument("--count", type=int, default=30)
+    sub.add_parser("relocate", help="follow rows whose lines an edit moved")
     run_parser = sub.add_parser("run", help="run the mutants enabled for CI")
     run_parser.add_argument("--all", action="store_true", help="run every row")
     run_parser.add_argument("--only", nargs="*", help="row ids to run")
@@ -255,6 +293,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "relocate":
+        return relocate(args)
     return run(args)
 
 
