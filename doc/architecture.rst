@@ -119,8 +119,9 @@ Every array of 512 bits or more sits behind a RAM wrapper (single port, or
 one read and one write port, no write mask, like the ASAP7 macros). The
 budget is 160,000 bits counted at logical size. ``make synth`` lists every
 wrapper instance and fails above the budget. The ring-state word grew from
-the planned 48 bits to 64 to hold the pending slot with the ring pointers,
-and the job queue shrank to 24-bit entries.
+the planned 48 bits to 80 to hold the pending slot, with its burst sequence
+number, beside the ring pointers. A job queue entry is 40 bits, the burst
+sequence number included, so that every result carries it.
 
 .. list-table::
    :header-rows: 1
@@ -140,12 +141,12 @@ and the job queue shrank to 24-bit entries.
      - 24,576
    * - Ring state and pending slots
      - fol_spill
-     - 128 x 64
-     - 8,192
+     - 128 x 80
+     - 10,240
    * - Job queue
      - fol_jobq
-     - 64 x 24
-     - 1,536
+     - 64 x 40
+     - 2,560
    * - Working banks
      - fol_jobq
      - 2 x 2,352 x 6
@@ -169,7 +170,7 @@ and the job queue shrank to 24-bit entries.
    * - Total
      -
      -
-     - 149,696
+     - 152,768
 
 Deviations
 ----------

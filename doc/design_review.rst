@@ -89,16 +89,17 @@ that is not yet in the suite is listed in the README's known issues.
      - high
      - A job returns its space in per-channel order when it leaves the
        queue side, fetched or not.
-     - return-order and abort cases in ``dv/tests/jobq``,
-       ``spill_slverr`` in ``dv/tests/top``
+     - ``errors_and_flags`` and ``aborts_everywhere`` in ``dv/tests/jobq``,
+       which check every ring return in order, ``spill_slverr`` in
+       ``dv/tests/top``
    * - R11
      - A burst ending on the cycle its channel is reset escapes the abort
        while waiting for its write responses or in the pending slot.
      - high
      - A reset aborts every job of the channel created before it takes
        effect, wherever the job is.
-     - ``channel_resets`` in ``dv/tests/spill``, ``aborts_everywhere`` in
-       ``dv/tests/jobq``
+     - ``channel_resets`` and ``resets_of_pending_entries`` in
+       ``dv/tests/spill``, ``aborts_everywhere`` in ``dv/tests/jobq``
    * - R12
      - The checker accepts K = 1,032 and coefficient sets whose generator
        emits addresses beyond N.
@@ -171,3 +172,26 @@ that is not yet in the suite is listed in the README's known issues.
        channel's enable requests the same reset.
      - ``reset_tokens`` in ``dv/tests/ingress``, the enable tests in
        ``dv/tests/regs``
+   * - J1
+     - With the result register held, a job that starts decoding takes the
+       sequence number of the job at the head of the order queue, which may
+       be an earlier job.
+     - high
+     - No fault. A job's start pops its own token, so the head at that
+       moment is the job itself, and its channel and sequence number are
+       captured together.
+     - ``fetch_split_and_iterations`` and ``errors_and_flags`` in
+       ``dv/tests/jobq`` with stalled results, the ``jobs_once`` proof
+   * - J2
+     - A lost-final entry placed in a pending slot takes the sequence number
+       of the last header response.
+     - medium
+     - No fault. The lost-final entry is copied whole into the placement
+       register, sequence number included, before it goes to the slot.
+     - ``lost_finals_pending`` in ``dv/tests/spill``
+   * - J3
+     - The flop count of the sequence-number change leaves out the head
+       entry and its order token.
+     - low
+     - Corrected to 256 added flops. The change adds 3,072 bits of SRAM.
+     - ``make ram-report``

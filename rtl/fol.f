@@ -25,6 +25,7 @@ rtl/fol_fade.sv
 rtl/fol_mf_scale.sv
 rtl/fol_mf.sv
 rtl/fol_spill_wr.sv
+rtl/fol_spill_ring.sv
 rtl/fol_spill.sv
 rtl/fol_jobq.sv
 rtl/fol_siso.sv

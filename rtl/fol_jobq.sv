@@ -3,7 +3,9 @@
 module fol_jobq
   import fol_pkg::*;
   import fol_jobq_pkg::*;
-(
+#(
+    parameter int DEPTH = JOBQ_DEPTH
+) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  cfg_t                    i_cfg,
@@ -51,7 +53,8 @@ module fol_jobq
     output logic                    o_evt_fetch_err
 );
 
-  localparam int Q_CNT_W = JOBQ_IDX_W + 1;
+  localparam int IDX_W = $clog2(DEPTH);
+  localparam int Q_CNT_W = IDX_W + 1;
 
   typedef enum logic [3:0] {
     HEAD_IDLE,
@@ -74,94 +77,95 @@ module fol_jobq
   } dec_state_e;
 
   // Queue
-  logic                          push;
-  logic        [ JOBQ_IDX_W-1:0] q_wr_ptr_r;
-  logic        [ JOBQ_IDX_W-1:0] q_rd_ptr_r;
-  logic        [    Q_CNT_W-1:0] q_cnt_r;
-  logic        [       CH_W-1:0] q_ch_r         [JOBQ_DEPTH];
-  logic        [ JOBQ_DEPTH-1:0] q_abort_r;
-  logic                          q_rd_en;
-  qent_t                         q_rd_data;
-  qent_t                         q_wr_data;
+  logic                                    push;
+  logic        [      IDX_W-1:0]           q_wr_ptr_r;
+  logic        [      IDX_W-1:0]           q_rd_ptr_r;
+  logic        [    Q_CNT_W-1:0]           q_cnt_r;
+  logic        [      DEPTH-1:0][CH_W-1:0] q_ch_r;
+  logic        [      DEPTH-1:0]           q_abort_r;
+  logic                                    q_rd_en;
+  qent_t                                   q_rd_data;
+  qent_t                                   q_wr_data;
 
   // Queue head and fetch stage
-  head_state_e                   head_r;
-  head_state_e                   head_nxt;
-  logic        [       CH_W-1:0] cur_ch_r;
-  qent_t                         cur_r;
-  logic                          cur_abort_r;
-  logic                          cur_abort;
-  logic                          cur_has_bank_r;
-  logic                          cur_bank_r;
-  logic        [ RING_OFF_W-1:0] ring_page_r;
-  logic        [ AXI_ADDR_W-1:0] ring_addr_r;
-  logic                          fetch_start;
-  logic                          fetch_done;
-  logic                          fetch_err;
-  logic                          fetched_r;
-  logic                          fetch_err_r;
-  hdr_t                          fetch_hdr;
-  logic                          fetch_idle;
-  logic        [  NUM_BANKS-1:0] bank_busy_r;
-  logic                          bank_free;
-  logic                          bank_pick;
-  bank_job_t                     bank_job_r     [ NUM_BANKS];
-  ord_tok_t                      head_tok;
+  head_state_e                             head_r;
+  head_state_e                             head_nxt;
+  logic        [       CH_W-1:0]           cur_ch_r;
+  qent_t                                   cur_r;
+  logic                                    cur_abort_r;
+  logic                                    cur_abort;
+  logic                                    cur_has_bank_r;
+  logic                                    cur_bank_r;
+  logic        [ RING_OFF_W-1:0]           ring_page_r;
+  logic        [ AXI_ADDR_W-1:0]           ring_addr_r;
+  logic                                    fetch_start;
+  logic                                    fetch_done;
+  logic                                    fetch_err;
+  logic                                    fetched_r;
+  logic                                    fetch_err_r;
+  hdr_t                                    fetch_hdr;
+  logic                                    fetch_idle;
+  logic        [  NUM_BANKS-1:0]           bank_busy_r;
+  logic                                    bank_free;
+  logic                                    bank_pick;
+  bank_job_t                               bank_job_r     [NUM_BANKS];
+  ord_tok_t                                head_tok;
 
   // Working banks
-  logic                          bank_wr_en;
-  logic        [BANK_ADDR_W-1:0] bank_wr_addr;
-  logic        [     BANK_W-1:0] bank_wr_data;
-  logic        [     BANK_W-1:0] bank_rd_data   [ NUM_BANKS];
-  logic                          llr_bank_r;
-  logic        [     LANE_W-1:0] llr_lane_r;
-  logic        [     BANK_W-1:0] llr_word;
+  logic                                    bank_wr_en;
+  logic        [BANK_ADDR_W-1:0]           bank_wr_addr;
+  logic        [     BANK_W-1:0]           bank_wr_data;
+  logic        [     BANK_W-1:0]           bank_rd_data   [NUM_BANKS];
+  logic                                    llr_bank_r;
+  logic        [     LANE_W-1:0]           llr_lane_r;
+  logic        [     BANK_W-1:0]           llr_word;
 
   // Result order queue
-  ord_tok_t                      ord_r          [ ORD_DEPTH];
-  logic        [  ORD_DEPTH-1:0] ord_abort_r;
-  logic        [  ORD_PTR_W-1:0] ord_wr_ptr_r;
-  logic        [  ORD_PTR_W-1:0] ord_rd_ptr_r;
-  logic        [  ORD_CNT_W-1:0] ord_cnt_r;
-  logic                          ord_push;
-  logic        [          K_W:0] hdr_coded;
-  logic                          hdr_bad;
-  logic                          ord_pop;
-  ord_tok_t                      ord_head;
-  logic                          ord_head_abort;
+  ord_tok_t    [  ORD_DEPTH-1:0]           ord_r;
+  logic        [  ORD_DEPTH-1:0]           ord_abort_r;
+  logic        [  ORD_PTR_W-1:0]           ord_wr_ptr_r;
+  logic        [  ORD_PTR_W-1:0]           ord_rd_ptr_r;
+  logic        [  ORD_CNT_W-1:0]           ord_cnt_r;
+  logic                                    ord_push;
+  logic        [          K_W:0]           hdr_coded;
+  logic                                    hdr_bad;
+  logic                                    ord_pop;
+  ord_tok_t                                ord_head;
+  logic                                    ord_head_abort;
 
   // Decode sequencing
-  dec_state_e                    dec_r;
-  dec_state_e                    dec_nxt;
-  logic                          dec_bank_r;
-  dec_job_t                      dec_job_r;
-  res_info_t                     dec_info_r;
-  logic        [       CH_W-1:0] dec_ch_r;
-  logic                          dec_abort_r;
-  logic                          dec_abort;
-  logic        [     ITER_W-1:0] iter_r;
-  logic        [     ITER_W-1:0] iter_limit;
-  logic                          half_start_r;
-  logic                          half_outer_r;
-  logic                          half_seen_r;
-  logic                          outer_seen_r;
-  logic                          half_seen;
-  logic                          outer_seen;
-  logic                          crc_ok_r;
-  logic                          dec_same_r;
-  logic                          crc_ok;
-  logic                          dec_same;
-  logic                          early;
-  logic                          last_iter;
-  logic                          dbank_busy_r;
-  logic                          dec_start;
-  logic                          imm_pop;
+  dec_state_e                              dec_r;
+  dec_state_e                              dec_nxt;
+  logic                                    dec_bank_r;
+  dec_job_t                                dec_job_r;
+  res_info_t                               dec_info_r;
+  logic        [       CH_W-1:0]           dec_ch_r;
+  logic        [      SEQ_W-1:0]           dec_seq_r;
+  logic                                    dec_abort_r;
+  logic                                    dec_abort;
+  logic        [     ITER_W-1:0]           iter_r;
+  logic        [     ITER_W-1:0]           iter_limit;
+  logic                                    half_start_r;
+  logic                                    half_outer_r;
+  logic                                    half_seen_r;
+  logic                                    outer_seen_r;
+  logic                                    half_seen;
+  logic                                    outer_seen;
+  logic                                    crc_ok_r;
+  logic                                    dec_same_r;
+  logic                                    crc_ok;
+  logic                                    dec_same;
+  logic                                    early;
+  logic                                    last_iter;
+  logic                                    dbank_busy_r;
+  logic                                    dec_start;
+  logic                                    imm_pop;
 
   // Result register
-  logic                          res_valid_r;
-  res_t                          res_r;
-  logic                          res_load;
-  res_t                          res_nxt;
+  logic                                    res_valid_r;
+  res_t                                    res_r;
+  logic                                    res_load;
+  res_t                                    res_nxt;
 
   // Abort match on a channel
   function automatic logic abort_hit(input logic valid, input logic [CH_W-1:0] abort_ch,
@@ -173,9 +177,14 @@ module fol_jobq
   // Queue
   // ---------------------------------------------------------------------------
 
-  assign o_job_ready = (q_cnt_r != Q_CNT_W'(JOBQ_DEPTH));
+  assign o_job_ready = (q_cnt_r != Q_CNT_W'(DEPTH));
   assign push = i_job_valid && o_job_ready;
-  assign q_wr_data = '{hdr_off: i_job.hdr_off, size: i_job.size, err: i_job.err};
+  assign q_wr_data = '{
+          hdr_off: i_job.hdr_off,
+          size: i_job.size,
+          err: i_job.err,
+          seq: i_job.seq
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -202,8 +211,8 @@ module fol_jobq
     if (!i_rst_n) begin
       q_abort_r <= '0;
     end else begin
-      for (int i = 0; i < JOBQ_DEPTH; i++) begin
-        if (push && (q_wr_ptr_r == JOBQ_IDX_W'(i))) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (push && (q_wr_ptr_r == IDX_W'(i))) begin
           q_abort_r[i] <= i_job.aborted || abort_hit(i_abort_valid, i_abort_ch, i_job.ch);
         end else if (abort_hit(i_abort_valid, i_abort_ch, q_ch_r[i])) begin
           q_abort_r[i] <= 1'b1;
@@ -219,7 +228,7 @@ module fol_jobq
   end
 
   fol_ram_1r1w #(
-      .DEPTH(JOBQ_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH($bits(qent_t))
   ) u_queue_ram (
       .i_clk    (i_clk),
@@ -364,7 +373,13 @@ module fol_jobq
 
   // Queue the job for its result, in arrival order
   always_comb begin
-    head_tok = '{in_bank: 1'b0, bank: cur_bank_r, ch: cur_ch_r, status: STATUS_OK};
+    head_tok = '{
+        in_bank: 1'b0,
+        bank: cur_bank_r,
+        ch: cur_ch_r,
+        seq: cur_r.seq,
+        status: STATUS_OK
+    };
     if (cur_abort) begin
       head_tok.status = STATUS_ABORTED;
     end else if (cur_r.err) begin
@@ -545,6 +560,7 @@ module fol_jobq
       dec_job_r    <= '0;
       dec_info_r   <= '0;
       dec_ch_r     <= '0;
+      dec_seq_r    <= '0;
       dec_abort_r  <= 1'b0;
       iter_r       <= '0;
       half_start_r <= 1'b0;
@@ -560,6 +576,7 @@ module fol_jobq
         dec_job_r   <= bank_job_r[ord_head.bank].dec;
         dec_info_r  <= bank_job_r[ord_head.bank].info;
         dec_ch_r    <= ord_head.ch;
+        dec_seq_r   <= ord_head.seq;
         dec_abort_r <= 1'b0;
         iter_r      <= '0;
       end else if (dec_abort) begin
@@ -611,16 +628,18 @@ module fol_jobq
   assign res_load = imm_pop || ((dec_r == DEC_FINISH) && !res_valid_r);
 
   always_comb begin
-    res_nxt    = '0;
-    res_nxt.ch = ord_head.ch;
+    res_nxt     = '0;
+    res_nxt.ch  = ord_head.ch;
+    res_nxt.seq = ord_head.seq;
     if (imm_pop) begin
       res_nxt.status = ord_head_abort ? STATUS_ABORTED : ord_head.status;
     end else if (dec_abort) begin
       res_nxt.ch     = dec_ch_r;
+      res_nxt.seq    = dec_seq_r;
       res_nxt.status = STATUS_ABORTED;
     end else begin
       res_nxt.ch         = dec_ch_r;
-      res_nxt.seq        = dec_info_r.seq;
+      res_nxt.seq        = dec_seq_r;
       res_nxt.status     = crc_ok_r ? STATUS_OK : STATUS_CRC_FAIL;
       res_nxt.iterations = iter_r + 1'b1;
       res_nxt.crc_ok     = crc_ok_r;
@@ -655,12 +674,13 @@ module fol_jobq
 `ifndef SYNTHESIS
   // Arrival tags follow each job to its ring return and its result
   int unsigned arrive_cnt;
-  int unsigned q_tag      [JOBQ_DEPTH];
+  int unsigned q_tag      [    DEPTH];
   int unsigned cur_tag;
-  int unsigned ord_tag    [ ORD_DEPTH];
+  int unsigned ord_tag    [ORD_DEPTH];
   int unsigned dec_tag;
   int unsigned free_exp;
   int unsigned res_exp;
+  int unsigned load_tag;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -688,18 +708,19 @@ module fol_jobq
         dec_tag <= ord_tag[ord_rd_ptr_r];
       end
       if (res_load) begin
-        a_res_once :
-        assert ((imm_pop ? ord_tag[ord_rd_ptr_r] : dec_tag) == res_exp)
-        else
-          $error(
-              "fol_jobq: result of job %0d, expected job %0d",
-              imm_pop ? ord_tag[ord_rd_ptr_r] : dec_tag,
-              res_exp
-          );
         res_exp <= res_exp + 1;
       end
     end
   end
+
+  // Every accepted job gives exactly one result, in arrival order
+  assign load_tag = imm_pop ? ord_tag[ord_rd_ptr_r] : dec_tag;
+
+  a_res_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   res_load |-> load_tag == res_exp && res_exp < arrive_cnt)
+  else
+    $error("fol_jobq: result of job %0d, expected job %0d of %0d", load_tag, res_exp, arrive_cnt);
 
   a_res_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid && !i_res_ready |=> o_res_valid && $stable(
@@ -714,7 +735,7 @@ module fol_jobq
   else $error("fol_jobq: ring return changed while offered");
 
   a_queue_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_cnt_r <= Q_CNT_W'(JOBQ_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_cnt_r <= Q_CNT_W'(DEPTH))
   else $error("fol_jobq: queue count above depth");
 
   a_order_count :

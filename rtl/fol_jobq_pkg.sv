@@ -33,11 +33,11 @@ package fol_jobq_pkg;
     logic [RING_OFF_W-1:0] hdr_off;
     logic [RSV_W-1:0]      size;
     logic                  err;
+    logic [SEQ_W-1:0]      seq;
   } qent_t;
 
   // Header fields that go into the result
   typedef struct packed {
-    logic [SEQ_W-1:0] seq;
     logic [15:0]      snr;
     logic [15:0]      freq;
     logic [15:0]      timing;
@@ -51,14 +51,15 @@ package fol_jobq_pkg;
 
   // Job in the result order queue: a fetched job in a bank, or a finished one
   typedef struct packed {
-    logic            in_bank;
-    logic            bank;
-    logic [CH_W-1:0] ch;
-    status_e         status;
+    logic             in_bank;
+    logic             bank;
+    logic [CH_W-1:0]  ch;
+    logic [SEQ_W-1:0] seq;
+    status_e          status;
   } ord_tok_t;
 
-  // Header fields to decoder and result fields. The flags, channel, lead
-  // length, LLR scale and reserved bytes are not used by the decoder.
+  // Header fields to decoder and result fields. The flags, channel, sequence,
+  // lead length, LLR scale and reserved bytes are not used by the decoder.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bank_job_t parse_header(input hdr_t hdr);
     bank_job_t job;
@@ -74,7 +75,6 @@ package fol_jobq_pkg;
     job.dec.f2          = hdr.f2[QPP_W-1:0];
     job.dec.iter_limit  = hdr.iter_state[ITER_W-1:0];
     job.dec.isi_w       = hdr.isi_w;
-    job.info.seq        = hdr.seq;
     job.info.snr        = hdr.snr;
     job.info.freq       = hdr.freq;
     job.info.timing     = hdr.timing;

@@ -377,6 +377,33 @@ module fol_out
   assign o_evt_crc_fail = state_r == OUT_DONE && res_r.status == STATUS_CRC_FAIL;
 
 `ifndef SYNTHESIS
+  // Count results taken and published
+  int unsigned taken_cnt;
+  int unsigned done_cnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_cnt <= 0;
+      done_cnt  <= 0;
+    end else begin
+      if (i_res_valid && o_res_ready) begin
+        taken_cnt <= taken_cnt + 1;
+      end
+      if (o_evt_job_done) begin
+        done_cnt <= done_cnt + 1;
+      end
+    end
+  end
+
+  a_take_after_publish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_res_valid && o_res_ready |-> done_cnt == taken_cnt)
+  else $error("fol_out: result taken before the previous one was published");
+
+  a_publish_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_job_done |-> done_cnt + 1 == taken_cnt)
+  else $error("fol_out: publish %0d without a result in progress", done_cnt);
+
   a_res_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_res_valid && !o_res_ready |=> i_res_valid && $stable(

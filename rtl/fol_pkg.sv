@@ -46,7 +46,6 @@ package fol_pkg;
   // Decoder engine
   localparam int WIN = 32;
   localparam int JOBQ_DEPTH = 64;
-  localparam int JOBQ_IDX_W = 6;
   localparam int ISI_W = 8;
 
   // AXI manager
@@ -231,6 +230,7 @@ package fol_pkg;
 
   typedef struct packed {
     logic [CH_W-1:0]       ch;
+    logic [SEQ_W-1:0]      seq;
     logic [RING_OFF_W-1:0] hdr_off;
     logic [RSV_W-1:0]      size;
     logic                  err;

@@ -45,48 +45,18 @@ module fol_spill
     output logic                  o_evt_job_created
 );
 
-  localparam int RING_W = $bits(ring_state_t);
-  localparam int SWEEP_W = CH_W + 1;
   localparam int REM_W = 8;
   localparam int DIV_STEPS = SYM_W;
-  localparam logic [SLOT_CNT_W-1:0] PHASE_LAST = SLOT_CNT_W'(SLOT_CYCLES - 1);
   localparam logic [SLOT_CNT_W-1:0] PH_PROF = SLOT_CNT_W'(0);
   localparam logic [SLOT_CNT_W-1:0] PH_DIV_INIT = SLOT_CNT_W'(1);
   localparam logic [SLOT_CNT_W-1:0] PH_DIV_LAST = SLOT_CNT_W'(1 + DIV_STEPS);
   localparam logic [SLOT_CNT_W-1:0] PH_SYMS = SLOT_CNT_W'(2 + DIV_STEPS);
-  localparam logic [SLOT_CNT_W-1:0] PH_READ = SLOT_CNT_W'(14);
   localparam logic [SLOT_CNT_W-1:0] PH_LOAD = SLOT_CNT_W'(15);
   localparam logic [SLOT_CNT_W-1:0] PH_CALC = SLOT_CNT_W'(16);
   localparam logic [SLOT_CNT_W-1:0] PH_NEXT = SLOT_CNT_W'(17);
-  localparam logic [SLOT_CNT_W-1:0] PH_COMMIT = SLOT_CNT_W'(18);
   localparam logic [SLOT_CNT_W-1:0] PH_HDR = SLOT_CNT_W'(19);
-  // Other ring-state accesses take three cycles and must end before PH_READ
-  localparam logic [SLOT_CNT_W-1:0] PH_OP_LAST = PH_READ - SLOT_CNT_W'(3);
-
-  typedef enum logic [1:0] {
-    JOB_IDLE  = 2'd0,
-    JOB_OFFER = 2'd1,
-    JOB_OP    = 2'd2,
-    JOB_WAIT  = 2'd3
-  } job_state_e;
-
-  typedef enum logic [1:0] {
-    ADM_IDLE  = 2'd0,
-    ADM_OP    = 2'd1,
-    ADM_WAIT  = 2'd2,
-    ADM_OFFER = 2'd3
-  } adm_state_e;
-
-  typedef enum logic [1:0] {
-    OP_PEND   = 2'd0,
-    OP_REWIND = 2'd1,
-    OP_FREE   = 2'd2,
-    OP_ADMIT  = 2'd3
-  } op_kind_e;
 
   // Slot phase and token
-  logic        [     SWEEP_W-1:0] sweep_r;
-  logic                           init_r;
   logic        [  SLOT_CNT_W-1:0] phase_r;
   fe_tok_t                        tok_r;
   // The verify threshold belongs to fol_mf
@@ -183,56 +153,22 @@ module fol_spill
   logic                           b_err_valid;
   logic        [        CH_W-1:0] b_err_ch;
 
-  // Job placement and pending slots
-  job_state_e                     job_state_r;
-  job_entry_t                     job_r;
-  logic                           job_direct;
-  logic        [      NUM_CH-1:0] occupied_r;
-  adm_state_e                     adm_state_r;
-  job_entry_t                     adm_r;
-  logic        [        CH_W-1:0] adm_rr_r;
-  logic        [        CH_W-1:0] adm_pick;
+  // Ring state and placement
+  ring_state_t                    ring_rd;
+  logic                           place_busy;
+  logic                           pend_occupied;
+  logic                           place_idle;
   logic                           abort_now;
 
-  // Ring-state RAM port and other accesses
-  logic                           ring_en;
-  logic                           ring_we;
-  logic        [        CH_W-1:0] ring_addr;
-  ring_state_t                    ring_wdata;
-  logic        [      RING_W-1:0] ring_rdata;
-  logic                           free_valid_r;
-  ring_free_t                     free_r;
-  logic                           op_window;
-  logic                           op_start;
-  op_kind_e                       op_kind;
-  logic        [        CH_W-1:0] op_ch;
-  logic        [             1:0] op_step_r;
-  op_kind_e                       op_kind_r;
-  logic        [        CH_W-1:0] op_ch_r;
-  logic        [       RSV_W-1:0] op_size_r;
-  logic                           job_pend_r;
-  ring_state_t                    op_rd_r;
-  ring_state_t                    ring_rd;
-  ring_state_t                    op_word;
-  logic        [    RING_OFF_W:0] op_back_raw;
-
   // ---------------------------------------------------------------------------
-  // Slot phase, sweep and token
+  // Slot phase and token
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sweep_r <= '0;
-      init_r  <= 1'b0;
       phase_r <= PHASE_LAST;
       tok_r   <= '0;
     end else begin
-      if (!init_r) begin
-        sweep_r <= sweep_r + 1'b1;
-        if (sweep_r == SWEEP_W'(NUM_CH - 1)) begin
-          init_r <= 1'b1;
-        end
-      end
       if (i_slot) begin
         phase_r <= '0;
         tok_r   <= i_tok;
@@ -275,9 +211,7 @@ module fol_spill
   // Token update of the ring state
   // ---------------------------------------------------------------------------
 
-  assign busy = wr_busy
-      || (job_state_r != JOB_IDLE && job_r.ch == tok_r.ch)
-      || (tokjob_valid_r && tokjob_r.ch == tok_r.ch);
+  assign busy = wr_busy || place_busy || (tokjob_valid_r && tokjob_r.ch == tok_r.ch);
   assign wr_adv_raw = {1'b0, rs_r.wr_pos} + (RING_OFF_W + 1)'(need_r);
   assign wr_back_raw = {1'b0, rs_r.wr_pos} - (RING_OFF_W + 1)'(rs_r.cur_size);
 
@@ -322,7 +256,7 @@ module fol_spill
         word_nxt.used     = rs_r.used - RING_OFF_W'(rs_r.cur_size);
         word_nxt.cur_size = '0;
       end
-      if (occupied_r[tok_r.ch]) begin
+      if (pend_occupied) begin
         word_nxt.pend_aborted = 1'b1;
       end
     end else begin
@@ -440,11 +374,12 @@ module fol_spill
       if (lost_final) begin
         tokjob_valid_r   <= 1'b1;
         tokjob_r.ch      <= tok_r.ch;
+        tokjob_r.seq     <= tok_r.rec.common.seq;
         tokjob_r.hdr_off <= b_hdr_off_r;
         tokjob_r.size    <= b_size_r;
         tokjob_r.err     <= 1'b1;
         tokjob_r.aborted <= 1'b0;
-      end else if (job_state_r == JOB_IDLE) begin
+      end else if (place_idle) begin
         tokjob_valid_r <= 1'b0;
       end
     end
@@ -548,301 +483,42 @@ module fol_spill
   );
 
   // ---------------------------------------------------------------------------
-  // Job placement
+  // Ring state, job placement and returns
   // ---------------------------------------------------------------------------
 
-  assign done_ready = (job_state_r == JOB_IDLE) && !tokjob_valid_r;
-  assign job_direct = (job_state_r == JOB_OFFER) && (occupied_r == '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      job_state_r <= JOB_IDLE;
-      job_r       <= '0;
-    end else begin
-      if (abort_now && job_r.ch == o_abort_ch) begin
-        job_r.aborted <= 1'b1;
-      end
-      case (job_state_r)
-        JOB_IDLE: begin
-          if (tokjob_valid_r) begin
-            job_r       <= tokjob_r;
-            job_state_r <= JOB_OFFER;
-          end else if (done_valid) begin
-            job_r.ch      <= done.ch;
-            job_r.hdr_off <= done.hdr_off;
-            job_r.size    <= done.size;
-            job_r.err     <= err_r[done.ch] || done_err;
-            job_r.aborted <= done.aborted || (abort_now && done.ch == o_abort_ch);
-            job_state_r   <= JOB_OFFER;
-          end
-        end
-        JOB_OFFER: begin
-          if (job_direct && i_job_ready) begin
-            job_state_r <= JOB_IDLE;
-          end else begin
-            job_state_r <= JOB_OP;
-          end
-        end
-        JOB_OP: begin
-          if (op_start) begin
-            job_state_r <= JOB_WAIT;
-          end
-        end
-        JOB_WAIT: begin
-          if (op_step_r == 2'd2) begin
-            job_state_r <= JOB_IDLE;
-          end
-        end
-        default: job_state_r <= JOB_IDLE;
-      endcase
-    end
-  end
-
-  // Count placements
-  always_comb begin
-    o_evt_job_created = 1'b0;
-    o_evt_pend_drop   = 1'b0;
-    o_evt_spill_err   = 1'b0;
-    if (job_state_r == JOB_OFFER) begin
-      o_evt_spill_err = job_r.err;
-      if ((job_direct && i_job_ready) || !occupied_r[job_r.ch]) begin
-        o_evt_job_created = 1'b1;
-      end else begin
-        o_evt_pend_drop = 1'b1;
-      end
-    end
-  end
-
-  // Admit pending slots round-robin after the last one admitted
-  always_comb begin
-    logic [NUM_CH-1:0] upper;
-    adm_pick = '0;
-    for (int i = NUM_CH - 1; i >= 0; i--) begin
-      upper[i] = occupied_r[i] && (CH_W'(i) > adm_rr_r);
-    end
-    for (int i = NUM_CH - 1; i >= 0; i--) begin
-      if (occupied_r[i]) begin
-        adm_pick = CH_W'(i);
-      end
-    end
-    for (int i = NUM_CH - 1; i >= 0; i--) begin
-      if (upper[i]) begin
-        adm_pick = CH_W'(i);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      adm_state_r <= ADM_IDLE;
-      adm_r       <= '0;
-      adm_rr_r    <= CH_W'(NUM_CH - 1);
-      occupied_r  <= '0;
-    end else begin
-      if (abort_now && adm_r.ch == o_abort_ch) begin
-        adm_r.aborted <= 1'b1;
-      end
-      if (job_state_r == JOB_OFFER && !(job_direct && i_job_ready) && !occupied_r[job_r.ch]) begin
-        occupied_r[job_r.ch] <= 1'b1;
-      end
-      case (adm_state_r)
-        ADM_IDLE: begin
-          if (occupied_r != '0 && job_state_r != JOB_OP && job_state_r != JOB_WAIT) begin
-            adm_r.ch    <= adm_pick;
-            adm_state_r <= ADM_OP;
-          end
-        end
-        ADM_OP: begin
-          if (op_start) begin
-            adm_state_r <= ADM_WAIT;
-          end
-        end
-        ADM_WAIT: begin
-          if (op_step_r == 2'd1) begin
-            adm_r.hdr_off <= ring_rd.pend_off;
-            adm_r.size    <= ring_rd.pend_size;
-            adm_r.err     <= ring_rd.pend_err;
-            adm_r.aborted <= ring_rd.pend_aborted || (abort_now && adm_r.ch == o_abort_ch);
-            adm_state_r   <= ADM_OFFER;
-          end
-        end
-        ADM_OFFER: begin
-          if (i_job_ready) begin
-            occupied_r[adm_r.ch] <= 1'b0;
-            adm_rr_r             <= adm_r.ch;
-            adm_state_r          <= ADM_IDLE;
-          end
-        end
-        default: adm_state_r <= ADM_IDLE;
-      endcase
-    end
-  end
-
-  // Offer an admitted slot, or a new entry when no slot is occupied
-  always_comb begin
-    o_job_valid = 1'b0;
-    o_job       = job_r;
-    if (adm_state_r == ADM_OFFER) begin
-      o_job_valid = 1'b1;
-      o_job       = adm_r;
-    end else if (job_direct) begin
-      o_job_valid = 1'b1;
-    end
-    if (abort_now && o_job.ch == o_abort_ch) begin
-      o_job.aborted = 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Ring-space returns and ring-state RAM port
-  // ---------------------------------------------------------------------------
-
-  assign o_free_ready = init_r && !free_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_valid_r <= 1'b0;
-      free_r       <= '0;
-    end else begin
-      if (i_free_valid && o_free_ready) begin
-        free_valid_r <= 1'b1;
-        free_r       <= i_free;
-      end else if (op_start && op_kind == OP_FREE) begin
-        free_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  // Pick the next access: job placement, then returns, then admission
-  assign op_window = init_r && (phase_r <= PH_OP_LAST || phase_r == PHASE_LAST);
-
-  always_comb begin
-    op_start = 1'b0;
-    op_kind  = OP_FREE;
-    op_ch    = free_r.ch;
-    if (op_window && op_step_r == '0) begin
-      if (job_state_r == JOB_OP) begin
-        op_start = 1'b1;
-        op_kind  = job_pend_r ? OP_PEND : OP_REWIND;
-        op_ch    = job_r.ch;
-      end else if (free_valid_r) begin
-        op_start = 1'b1;
-        op_kind  = OP_FREE;
-        op_ch    = free_r.ch;
-      end else if (adm_state_r == ADM_OP) begin
-        op_start = 1'b1;
-        op_kind  = OP_ADMIT;
-        op_ch    = adm_r.ch;
-      end
-    end
-  end
-
-  // Remember whether the job went to its pending slot or is dropped
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      job_pend_r <= 1'b0;
-    end else if (job_state_r == JOB_OFFER) begin
-      job_pend_r <= !occupied_r[job_r.ch];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      op_step_r <= '0;
-      op_kind_r <= OP_FREE;
-      op_ch_r   <= '0;
-      op_size_r <= '0;
-    end else begin
-      if (op_start) begin
-        op_step_r <= 2'd1;
-        op_kind_r <= op_kind;
-        op_ch_r   <= op_ch;
-        op_size_r <= (op_kind == OP_FREE) ? free_r.size : job_r.size;
-      end else if (op_step_r == 2'd1) begin
-        op_step_r <= 2'd2;
-      end else if (op_step_r == 2'd2) begin
-        op_step_r <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (op_step_r == 2'd1) begin
-      op_rd_r <= ring_rd;
-    end
-  end
-
-  assign op_back_raw = {1'b0, op_rd_r.wr_pos} - (RING_OFF_W + 1)'(op_size_r);
-
-  always_comb begin
-    op_word = op_rd_r;
-    case (op_kind_r)
-      OP_PEND: begin
-        op_word.pend_off     = job_r.hdr_off;
-        op_word.pend_size    = job_r.size;
-        op_word.pend_err     = job_r.err;
-        op_word.pend_aborted = job_r.aborted;
-      end
-      OP_REWIND: begin
-        op_word.wr_pos = op_back_raw[RING_OFF_W] ?
-            RING_OFF_W'(op_back_raw + {1'b0, ring_units}) : RING_OFF_W'(op_back_raw);
-        op_word.used = op_rd_r.used - RING_OFF_W'(op_size_r);
-      end
-      OP_FREE: begin
-        op_word.used = op_rd_r.used - RING_OFF_W'(op_size_r);
-      end
-      default: ;
-    endcase
-  end
-
-  // Share the port: sweep, token read and write, other accesses
-  always_comb begin
-    ring_en    = 1'b0;
-    ring_we    = 1'b0;
-    ring_addr  = tok_r.ch;
-    ring_wdata = op_word;
-    if (!init_r) begin
-      ring_en    = 1'b1;
-      ring_we    = 1'b1;
-      ring_addr  = sweep_r[CH_W-1:0];
-      ring_wdata = '0;
-    end else if (tok_r.valid && phase_r == PH_READ) begin
-      ring_en = 1'b1;
-    end else if (commit) begin
-      ring_en    = 1'b1;
-      ring_we    = 1'b1;
-      ring_wdata = b_word_r;
-    end else if (op_start) begin
-      ring_en   = 1'b1;
-      ring_addr = op_ch;
-    end else if (op_step_r == 2'd2 && op_kind_r != OP_ADMIT) begin
-      ring_en   = 1'b1;
-      ring_we   = 1'b1;
-      ring_addr = op_ch_r;
-    end
-  end
-
-  assign ring_rd = ring_state_t'(ring_rdata);
-
-  fol_ram_sp #(
-      .DEPTH(NUM_CH),
-      .WIDTH(RING_W)
-  ) u_ring_ram (
-      .i_clk  (i_clk),
-      .i_en   (ring_en),
-      .i_we   (ring_we),
-      .i_addr (ring_addr),
-      .i_wdata(ring_wdata),
-      .o_rdata(ring_rdata)
+  fol_spill_ring u_ring (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ring_units     (ring_units),
+      .i_phase          (phase_r),
+      .i_tok_valid      (tok_r.valid),
+      .i_tok_ch         (tok_r.ch),
+      .i_commit         (commit),
+      .i_commit_word    (b_word_r),
+      .o_ring_rd        (ring_rd),
+      .o_busy           (place_busy),
+      .o_occupied       (pend_occupied),
+      .i_abort_valid    (abort_now),
+      .i_abort_ch       (tok_r.ch),
+      .i_done_valid     (done_valid),
+      .o_done_ready     (done_ready),
+      .i_done           (done),
+      .i_done_err       (err_r[done.ch] || done_err),
+      .i_lost_valid     (tokjob_valid_r),
+      .i_lost           (tokjob_r),
+      .o_place_idle     (place_idle),
+      .o_job_valid      (o_job_valid),
+      .i_job_ready      (i_job_ready),
+      .o_job            (o_job),
+      .i_free_valid     (i_free_valid),
+      .o_free_ready     (o_free_ready),
+      .i_free           (i_free),
+      .o_evt_pend_drop  (o_evt_pend_drop),
+      .o_evt_spill_err  (o_evt_spill_err),
+      .o_evt_job_created(o_evt_job_created)
   );
 
 `ifndef SYNTHESIS
-  a_no_negative_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   op_step_r == 2'd2 && (op_kind_r == OP_FREE || op_kind_r == OP_REWIND)
-                   |-> op_rd_r.used >= RING_OFF_W'(op_size_r))
-  else $error("fol_spill: ring %0d occupancy would go negative", op_ch_r);
-
   a_no_negative_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    phase_r == PH_NEXT && tok_r.valid && tok_r.is_reset && a_active_r
@@ -865,25 +541,6 @@ module fol_spill
   a_tokjob_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_final |-> !tokjob_valid_r)
   else $error("fol_spill: lost-final job overwritten");
-
-  a_op_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   op_start |-> !(tok_r.valid && phase_r >= PH_OP_LAST + 1'b1 && phase_r <= PH_COMMIT))
-  else $error("fol_spill: ring-state access overlaps the token window");
-
-  a_done_is_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> done.is_hdr)
-  else $error("fol_spill: job made by a response that is not a header's");
-
-  a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   adm_state_r == ADM_OFFER && !i_job_ready |=> o_job_valid
-                   && o_job.ch == $past(
-      o_job.ch
-  ) && o_job.hdr_off == $past(
-      o_job.hdr_off
-  ))
-  else $error("fol_spill: pending entry changed while offered");
 `endif
 
 endmodule

@@ -15,6 +15,13 @@ package fol_spill_pkg;
   localparam int HDR_BODY_W = 224;
   localparam int RING_PAGE_UNITS_LOG2 = 7;
 
+  // Slot phases shared by the token path and the ring-state port
+  localparam logic [SLOT_CNT_W-1:0] PHASE_LAST = SLOT_CNT_W'(SLOT_CYCLES - 1);
+  localparam logic [SLOT_CNT_W-1:0] PH_READ = SLOT_CNT_W'(14);
+  localparam logic [SLOT_CNT_W-1:0] PH_COMMIT = SLOT_CNT_W'(18);
+  // Other ring-state accesses take three cycles and must end before PH_READ
+  localparam logic [SLOT_CNT_W-1:0] PH_OP_LAST = PH_READ - SLOT_CNT_W'(3);
+
   // Per-channel ring state, one RAM word
   typedef struct packed {
     logic [RING_OFF_W-1:0] wr_pos;
@@ -22,6 +29,7 @@ package fol_spill_pkg;
     logic [RSV_W-1:0]      cur_size;
     logic [RING_OFF_W-1:0] pend_off;
     logic [RSV_W-1:0]      pend_size;
+    logic [SEQ_W-1:0]      pend_seq;
     logic                  pend_err;
     logic                  pend_aborted;
   } ring_state_t;
@@ -48,6 +56,7 @@ package fol_spill_pkg;
     logic                  aborted;
     logic [RING_OFF_W-1:0] hdr_off;
     logic [RSV_W-1:0]      size;
+    logic [SEQ_W-1:0]      seq;
   } wr_trk_t;
 
 endpackage

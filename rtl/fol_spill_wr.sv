@@ -105,6 +105,10 @@ module fol_spill_wr
   logic                         w_last;
   logic                         start;
   logic       [          255:0] hdr_image;
+  // Only the sequence number is read back from the buffered header
+  /* verilator lint_off UNUSEDSIGNAL */
+  hdr_t                         hdr_cur;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [ AXI_DATA_W-1:0] half_beat;
 
   assign req_head   = req_r[req_head_r];
@@ -274,6 +278,7 @@ module fol_spill_wr
   end
 
   assign hdr_image = {{(256 - HDR_BODY_W) {1'b0}}, hdr_r[hdr_head_r].body};
+  assign hdr_cur = hdr_image;
   assign hdr_pop = send_done && cur_r.is_hdr;
 
   assign o_aw_valid = (state_r == ENG_SEND) && !aw_done_r;
@@ -321,6 +326,7 @@ module fol_spill_wr
           || (i_abort_valid && cur_r.is_hdr && cur_r.ch == i_abort_ch);
       trk_r[trk_tail_r].hdr_off <= cur_r.pos;
       trk_r[trk_tail_r].size <= hdr_r[hdr_head_r].size;
+      trk_r[trk_tail_r].seq <= hdr_cur.seq;
     end
   end
 

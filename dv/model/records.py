@@ -210,8 +210,8 @@ def expected_job(header, llrs, status=None, maxstar_table=None, ch=None):
     LLRs. status forces ABORTED or FETCH_ERROR, which the ring content cannot
     show, and ch overrides the header's channel (the decoder takes the
     channel from the job entry). A header with the spill error flag gives
-    SPILL_ERROR. A job that is not decoded reports only its status and
-    channel.
+    SPILL_ERROR. A job that is not decoded reports only its status, channel
+    and sequence number.
     """
     from model import decoder
 
@@ -223,7 +223,8 @@ def expected_job(header, llrs, status=None, maxstar_table=None, ch=None):
     if status is None and spill_error:
         status = STATUS_SPILL_ERROR
     if status is not None:
-        return JobExpect(ch, 0, status, None, {"status": status, "ch": ch})
+        seq = fields.get("seq", 0)
+        return JobExpect(ch, seq, status, None, {"status": status, "ch": ch, "seq": seq})
 
     # Decode and fold the result into the records
     job = decoder.Job.from_header(fields)

@@ -12,6 +12,7 @@ module fol_jobq_tb
     input  logic                   i_job_valid,
     output logic                   o_job_ready,
     input  logic [       CH_W-1:0] i_job_ch,
+    input  logic [      SEQ_W-1:0] i_job_seq,
     input  logic [ RING_OFF_W-1:0] i_job_hdr_off,
     input  logic [      RSV_W-1:0] i_job_size,
     input  logic                   i_job_err,
@@ -94,6 +95,7 @@ module fol_jobq_tb
 
   assign job = '{
           ch: i_job_ch,
+          seq: i_job_seq,
           hdr_off: i_job_hdr_off,
           size: i_job_size,
           err: i_job_err,

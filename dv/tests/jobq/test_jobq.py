@@ -40,6 +40,7 @@ class Job:
     err: bool = False
     spill_aborted: bool = False
     slverr_beat: int | None = None
+    entry_seq: int | None = None
     start_cycle: int = 0
     header: dict = field(default_factory=dict)
     llrs: list = field(default_factory=list)
@@ -50,6 +51,10 @@ class Job:
     @property
     def size(self):
         return records.ring_bytes(self.num_syms) // UNIT
+
+    @property
+    def seq(self):
+        return self.header["seq"] if self.entry_seq is None else self.entry_seq
 
 
 def make_job(rng, ch, hdr_off, num_syms, tag, script, **kwargs):
@@ -120,7 +125,7 @@ def expected_result(job, aborts):
     aborted = job.spill_aborted or any(
         ch == job.ch and job.accept_cycle <= cycle < job.offer_cycle for cycle, ch in aborts
     )
-    zero = {"seq": 0, "iterations": 0, "crc_ok": 0, "early_stop": 0, "decoded": 0, "k": 0,
+    zero = {"seq": job.seq, "iterations": 0, "crc_ok": 0, "early_stop": 0, "decoded": 0, "k": 0,
             "num_syms": 0, "snr": 0, "freq": 0, "timing": 0}
     if aborted:
         return dict(zero, ch=job.ch, status=ABORTED)
@@ -131,7 +136,7 @@ def expected_result(job, aborts):
     iterations, crc_ok, early = decode_outcome(job)
     hdr = job.header
     return {
-        "ch": job.ch, "status": OK if crc_ok else CRC_FAIL, "seq": hdr["seq"],
+        "ch": job.ch, "status": OK if crc_ok else CRC_FAIL, "seq": job.seq,
         "iterations": iterations, "crc_ok": crc_ok, "early_stop": early, "decoded": 1,
         "k": hdr["k"], "num_syms": hdr["num_syms"], "snr": hdr["snr"], "freq": hdr["freq"],
         "timing": hdr["timing"],
@@ -144,7 +149,7 @@ def expected_result(job, aborts):
 
 
 def drive_idle(dut, ring_size):
-    for name in ("i_job_valid", "i_job_ch", "i_job_hdr_off", "i_job_size", "i_job_err",
+    for name in ("i_job_valid", "i_job_ch", "i_job_seq", "i_job_hdr_off", "i_job_size", "i_job_err",
                  "i_job_aborted", "i_abort_valid", "i_abort_ch", "i_free_ready", "i_ar_ready",
                  "i_r_valid", "i_r_data", "i_r_resp", "i_r_last", "i_half_done", "i_outer_done",
                  "i_crc_ok", "i_dec_same", "i_llr_rd_en", "i_llr_rd_addr", "i_res_ready",
@@ -403,6 +408,7 @@ class Env:
             job = self.offer
             inp["job_valid"] = 1
             dut.i_job_ch.value = job.ch
+            dut.i_job_seq.value = job.seq
             dut.i_job_hdr_off.value = job.hdr_off
             dut.i_job_size.value = job.size
             dut.i_job_err.value = int(job.err)
@@ -578,7 +584,11 @@ async def fetch_split_and_iterations(dut):
 
 @cocotb.test()
 async def errors_and_flags(dut):
-    """Spill errors, aborted entries and read errors complete without decoding."""
+    """Spill errors, aborted entries and read errors complete without decoding.
+
+    Every result carries the sequence number of its entry, and a decoded job
+    whose header disagrees still reports the entry's number.
+    """
     ring_size = 1
     await reset(dut, ring_size)
     rng = random.Random(202)
@@ -596,6 +606,7 @@ async def errors_and_flags(dut):
     jobs = ring_jobs(rng, ring_size, plan)
     jobs[5].slverr_beat = jobs[5].size * 4 - 1
     jobs[6].header["k"] = 1032  # a header the decoder cannot hold
+    jobs[0].entry_seq = jobs[0].header["seq"] ^ 0xA5A5
     env = Env(dut, rng, ring_size, jobs, max_cycles=60_000)
     await env.run()
     counts = env.check()

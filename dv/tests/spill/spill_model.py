@@ -48,6 +48,7 @@ class Burst:
     llrs: list = field(default_factory=list)
     err: bool = False
     aborted: bool = False
+    seq: int = 0
     header: bytes = b""
 
 
@@ -106,6 +107,7 @@ class SpillModel:
             prof = burst.prof
             lead = prof["lead_pat"]
             start = ((lead >> (prof["lead_len"] - 1)) & 1) | (((lead >> (prof["lead_len"] - 2)) & 1) << 1)
+            burst.seq = tok["seq"]
             burst.header = pack_header({
                 "flags": int(burst.err), "ch": ch, "seq": tok["seq"], "num_syms": burst.syms,
                 "k": prof["k"], "d": prof["d"], "p": prof["p"], "lead_len": prof["lead_len"],

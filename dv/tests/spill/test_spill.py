@@ -40,7 +40,7 @@ def split(value, fields):
 
 AW_FIELDS = [("addr", 40), ("len", 8)]
 W_FIELDS = [("data", 64), ("strb", 8), ("last", 1)]
-JOB_FIELDS = [("ch", 7), ("hdr_off", 16), ("size", 7), ("err", 1), ("aborted", 1)]
+JOB_FIELDS = [("ch", 7), ("seq", 16), ("hdr_off", 16), ("size", 7), ("err", 1), ("aborted", 1)]
 
 
 class Memory:
@@ -286,7 +286,7 @@ class Bench:
     def job_accepted(self, got):
         assert self.model.expected, f"cycle {self.cycle}: unexpected job entry {got}"
         burst = self.model.expected.pop(0)
-        want = {"ch": burst.ch, "hdr_off": burst.hdr_off, "size": burst.size, "err": int(burst.err),
+        want = {"ch": burst.ch, "seq": burst.seq, "hdr_off": burst.hdr_off, "size": burst.size, "err": int(burst.err),
                 "aborted": int(burst.aborted)}
         assert got == want, f"cycle {self.cycle}: job entry {got}, expected {want}"
         self.accepted.append(burst)
@@ -324,13 +324,13 @@ class Bench:
         assert int(dut.o_idle.value) == 1, "not idle at the end"
         assert all(u == 0 for u in self.model.used), "model rings not empty"
         # Ring state in the RAM: every ring empty, write positions as modelled
-        ram = dut.u_ring_ram
+        ram = dut.u_ring.u_ring_ram
         mem = ram.g_flops.mem if hasattr(ram, "g_flops") else ram.mem
         for ch in range(NUM_CH):
             word = int(mem[ch].value)
-            used = (word >> 32) & 0xFFFF
-            wr = (word >> 48) & 0xFFFF
-            cur = (word >> 25) & 0x7F
+            used = (word >> 48) & 0xFFFF
+            wr = (word >> 64) & 0xFFFF
+            cur = (word >> 41) & 0x7F
             assert used == 0 and cur == 0, f"ring {ch}: {used} units in use, burst size {cur}"
             assert wr == self.model.wr[ch], f"ring {ch}: write position {wr}, expected {self.model.wr[ch]}"
 
@@ -560,6 +560,31 @@ async def write_queue_full(dut):
 
 
 @cocotb.test()
+async def lost_finals_pending(dut):
+    """Entries made at once for lost last halves wait in pending slots with their own numbers."""
+    bench = await start(dut, 29, ring_size=1, stall=0.0)
+    channels = list(range(40, 58))
+    interleave(bench, [bench.burst(ch, (2, 0)) for ch in channels])
+    for _ in range(10):
+        bench.add_slot(None)
+    bench.quiesce = 1
+    bench.queue_ready = False
+    bench.model.lose_finals = True
+
+    def release(b):
+        b.quiesce = 0
+        b.queue_ready = True
+        b.model.lose_finals = False
+
+    await bench.run(80000, actions={len(bench.slots) - 2: release})
+    bench.check_end()
+    got = sorted((b.ch, b.err) for b in bench.accepted)
+    dut._log.info("%d jobs admitted from pending slots, sequence numbers %s", len(got),
+                  [b.seq for b in bench.accepted])
+    assert got == [(ch, True) for ch in channels], f"jobs {got}"
+
+
+@cocotb.test()
 async def quiesce_stops_writes(dut):
     """No write while quiesced; a short quiesce is harmless, a long one overruns staging."""
     bench = await start(dut, 25, ring_size=1, stall=0.3)
@@ -591,7 +616,7 @@ def test_spill():
     runner.run(
         toplevel="fol_spill",
         sources=[root / "fol_pkg.sv", root / "fol_spill_pkg.sv", root / "fol_ram_sp.sv",
-                 root / "fol_spill_wr.sv", root / "fol_spill.sv"],
+                 root / "fol_spill_wr.sv", root / "fol_spill_ring.sv", root / "fol_spill.sv"],
         test_module="test_spill",
         test_dir=Path(__file__).parent,
         build_name="spill",

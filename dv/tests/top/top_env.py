@@ -341,6 +341,7 @@ class Job:
         self.require = require
         self.stored = stored
         self.num_syms = spilled_symbols(profile)
+        self.ordinal = None
         self.source = None
         self.unit = None
         self.snapshot = None
@@ -372,6 +373,7 @@ class Scoreboard:
         self.pending = {}
         self.to_fetch = {}
         self.ring_unit = {}
+        self.bursts = {}
         self.count = 0
         self.spill_checked = 0
         self.decode_checked = 0
@@ -397,6 +399,8 @@ class Scoreboard:
 
     def expect(self, job):
         """Add a job in channel order; a stored burst takes the channel's next reservation."""
+        self.bursts[job.ch] = self.bursts.get(job.ch, 0) + 1
+        job.ordinal = self.bursts[job.ch]
         if job.stored:
             unit = self.ring_unit.get(job.ch, 0)
             size = 1 + -(-job.num_syms // 32)
@@ -406,6 +410,16 @@ class Scoreboard:
                 self.to_fetch.setdefault(job.ch, deque()).append(job)
         self.pending.setdefault(job.ch, deque()).append(job)
         return job
+
+    def burst_header(self, job):
+        """Header fields of a job that is not decoded, for its sequence number.
+
+        The model's spill gives the header. Without it the sequence number is
+        the count of the channel's bursts since reset, this one included.
+        """
+        if job.spill is not None:
+            return records.parse_header(bytes(job.spill[0]))
+        return {"ch": job.ch, "seq": job.ordinal & 0xFFFF}
 
     def header_address(self, job):
         return self.ring_base(job.ch) + job.unit * records.RING_UNIT_BYTES
@@ -492,7 +506,7 @@ class Scoreboard:
 
         # Build the expected result
         if job.status is not None:
-            expect = records.JobExpect(ch, 0, job.status, None, {"status": job.status, "ch": ch})
+            expect = records.expected_job(self.burst_header(job), [], status=job.status, ch=ch)
         elif job.expect is None:
             if job.stored:
                 seen = ", ".join(f"{a:#x}" for a in self.reads)
