@@ -71,6 +71,12 @@ mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --python $(abspath $(PYTHON))
 	$(PYTHON) dv/mutants/equiv/equiv.py
 
+# SymbiYosys proofs of the correctness properties
+.PHONY: formal
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
+
 clean:
 	rm -rf $(BUILD)
 

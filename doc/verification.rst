@@ -180,3 +180,127 @@ never rewrites a copy that a burst holds. That rule lives outside fol_spill,
 so a unit-level proof would need it as an assumption over a whole burst of at
 least 168 slots, and a test at the unit's ports can break it only with
 stimulus that fol_regs never produces. The row is waived for that reason.
+
+Formal proofs
+-------------
+
+Three properties carry the correctness of the decoder side, and each is
+proved with SymbiYosys at the sizes given below and also checked by
+concurrent assertions in every Verilator test that builds the unit. You run
+the proofs with ``make formal``. It runs every ``.sby`` file under
+``dv/formal/``, one folder per property, fails on any result other than a
+pass, a timeout or a missing tool included, and prints one line per proof.
+The proofs read the RTL through ``read_slang`` and state their properties as
+one-expression assertions in harness modules of their own, because the formal
+flow takes no implications or sequences. Where the proof is an induction, the
+harness adds lemmas, which are assertions that are proved along with the
+property.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 23 30 30
+
+   * - Proof
+     - Unit and size
+     - Property
+     - Engine and depth
+   * - ``siso_ext``
+     - fol_siso_out, four copies, full size
+     - an extrinsic write never depends on its own a priori input
+     - smtbmc yices, k-induction of depth 4, unbounded
+   * - ``ilv_bij``
+     - fol_ilv_chk, full size, every profile
+     - an accepted set visits every position below N exactly once, and no
+       generated position reaches N
+     - smtbmc yices, k-induction of depth 4, unbounded
+   * - ``jobs_once_jobq``
+     - fol_jobq with a 2-entry queue
+     - the n-th result is that of the n-th accepted entry, so every accepted
+       job gives exactly one result, in order
+     - smtbmc bitwuzla, k-induction of depth 3, unbounded
+   * - ``jobs_once_out``
+     - fol_out, full size
+     - every result taken is published exactly once, in order
+     - smtbmc yices, k-induction of depth 4, unbounded
+   * - ``jobs_once_metrics``
+     - fol_siso_acs, both ``MAXSTAR_EN`` settings
+     - a new state metric is the best valid sum minus the reference, clamped
+       to the metric range, and the 13-bit sums never wrap
+     - smtbmc yices, k-induction of depth 1, unbounded
+
+All five proofs together take about 80 seconds on four cores, most of it in
+``siso_ext``.
+
+Extrinsic independence
+~~~~~~~~~~~~~~~~~~~~~~
+
+The harness runs four copies of the soft-output stage on the same free
+inputs. The first copy gets the true entry. The second gets a free a priori
+value on every inner step, the third a free A0 and the fourth a free A1 on
+every outer step. The proof shows that the second copy writes exactly what
+the first writes, that every even coded bit of the third copy and every odd
+coded bit of the fourth copy match the first, and that this holds from every
+reachable state. The forward and backward metrics reach the stage as free
+inputs, so the proof does not cover that fol_siso_dp hands the stage metrics
+that exclude the step's own branch. That part rests on the recursion order
+and on the engine tests against the model.
+
+In simulation, ``dv/sva/fol_siso_dp_sva.sv`` is bound into fol_siso_dp. It
+runs three shadow copies of the stage with the a priori input inverted and
+asserts the same equalities on every extrinsic write.
+
+Interleaver bijection
+~~~~~~~~~~~~~~~~~~~~~
+
+fol_ilv_chk has no size parameter, and its smallest N is 168 at K = 64, so
+the proof covers the checker at full size for every profile. The harness
+picks two free indexes j1 < j2 and records the positions that the generator
+emits for them. It asserts that an accepted check has visited both and that
+the two positions differ, and that every emitted position is below N. Since
+j1 and j2 are free, this holds for every pair, which makes the accepted
+permutation a bijection. The lemmas tie the visited flags to the generator
+index, keep the map bit of the first position set once it is written, and
+hold the verdict at 0 once a repeat has been read.
+
+The proof leaves out fol_ilv's own generator, which runs the same recurrence
+forward for reads and backward from window snapshots for writes. Its window
+snapshots are an unpacked array that the formal front end cannot name in a
+lemma. Its range is checked in simulation by the unit's assertions
+``a_pi_range`` and ``a_pi_w_range``, and ``dv/sva/fol_ilv_chk_sva.sv`` checks
+every accepted set in simulation against a visited map of the testbench's
+own.
+
+Jobs completed once
+~~~~~~~~~~~~~~~~~~~
+
+The job queue proof numbers the entries in arrival order through the
+sequence number of the job entry and picks one free entry whose channel it
+records. Every input is free, aborts, spill errors, read errors and bad
+headers included. The proof shows that the n-th result carries number n, that
+it belongs to an accepted entry and that the picked entry's result carries
+its channel. The lemmas number the jobs held in the result register, the
+decode stage, the order queue, the fetch stage and the queue RAM. The proof
+runs at a queue depth of 2 (the unit's ``DEPTH`` parameter). It leaves out
+the depths from 3 to 64, which change only the pointer widths, and it does
+not show progress, which the unit and top-level tests cover with their
+watchdogs.
+
+The fol_out proof offers results numbered in order and holds each until it is
+taken, as fol_jobq does. It shows that a result is taken only after the
+previous one is published and that each publish is of the latest result
+taken. The spill's part, one placement or drop for every finished burst and
+one admission for every pending entry, is checked in simulation only, by
+``a_one_outcome``, ``a_offer_once`` and ``a_admit_once`` in fol_spill_ring.
+fol_jobq checks the same order in simulation with ``a_res_once`` and fol_out
+with ``a_take_after_publish`` and ``a_publish_once``.
+
+State metrics
+~~~~~~~~~~~~~
+
+The metric proof covers one add-compare-select step for every input value,
+which is the induction step of the claim that every metric stays inside
+[−512, 511] after normalization. The harness computes the sums in full-width
+integers as its own reference. The claim over a whole recursion, that the
+reference state never falls to the floor, is checked in simulation by
+``a_ref_live`` in fol_siso_dp, and the bound module above checks every ACS of
+the engine against the same reference in every test.

@@ -13,6 +13,9 @@ RTL = ROOT / "rtl"
 # A mutant run points FOL_RTL_DIR at a patched copy of rtl/
 RTL_OVERRIDE = os.environ.get("FOL_RTL_DIR")
 
+# Assertion modules bound into units from outside rtl/
+SVA = ROOT / "dv" / "sva"
+
 VERILATOR_ARGS = [
     "--assert",
     "--x-assign",
@@ -35,6 +38,12 @@ def rtl_files(file_list="fol.f"):
         if line and not line.startswith(("#", "-", "+")):
             names.append(ROOT / line)
     return names
+
+
+def sva_binds(sources):
+    """Bind files of dv/sva/ whose unit (file name less _sva) is among the sources."""
+    units = {Path(source).stem for source in sources}
+    return [path for path in sorted(SVA.glob("*_sva.sv")) if path.stem[: -len("_sva")] in units]
 
 
 def _redirect(source):
@@ -68,7 +77,7 @@ def run(
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(
-            sources=[str(_redirect(s)) for s in sources],
+            sources=[str(_redirect(s)) for s in sources] + [str(s) for s in sva_binds(sources)],
             hdl_toplevel=toplevel,
             build_dir=str(build_dir),
             parameters=parameters or {},
