@@ -96,14 +96,26 @@ fol_siso is one sliding-window max-log-MAP engine with eight add-compare-select
 units, window 32 and a dummy backward warm-up of 32 steps. The inner half runs
 the four-state trellis of the Laurent main pulse at 1.5 cycles per step, two
 of its three recursions in every cycle. The outer half runs up to 16 states at
-two cycles per recursion step, and its terminated last window needs no
-warm-up. The ACS loop is add, compare and select. Normalization and the max*
-correction of the previous step are folded into the next step's carry-save
-branch add. The budget is 12 cycles per information bit per iteration.
+two cycles per recursion step, one recursion at a time. Its forward pass runs
+one window ahead of the warm-up, so the window memory holds the forward
+metrics of two outer windows, and the forward pass streams behind the a
+priori loader while the warm-up waits for its window to be complete. The
+terminated last window needs no warm-up. Its backward pass runs first and
+goes straight on into the window before it, which gives the same metrics as
+a warm-up over the last window would. The ACS loop is add, compare and
+select. Normalization and the max* correction of the previous step are
+folded into the next step's carry-save branch add. The budget is 12 cycles
+per information bit per iteration, and K = 80 at D = 8, P = 1 is the worst
+accepted case at 11.81.
 
 fol_ilv holds the extrinsic store in inner data order, generates the
 interleaver addresses with add-only recurrences, keeps the decision bank and
-checks the CRC. It also holds the profile checker, which runs the same
+checks the CRC. The write-side generator starts each window from a snapshot
+of the read-side generator taken at the window's top, kept in one of four
+slots by window number, because the outer half writes its last window before
+the one below it. For the same reason, a decision window that is followed by
+a lower one waits in a hold register, so the CRC still sees the bits in
+order. It also holds the profile checker, which runs the same
 generator over a visited map to prove that a profile's permutation is a
 bijection. fol_out writes the payload, the status record and the completion
 entry, in that order, and advances ``COMP_HEAD`` only after the last write
@@ -165,12 +177,12 @@ sequence number included, so that every result carries it.
      - 2,112
    * - Window memory
      - fol_siso
-     - alpha 32 x 16 x 10, inputs 64 x 13
-     - 5,952
+     - alpha 2 x 64 x 80, inputs 64 x 13
+     - 11,072
    * - Total
      -
      -
-     - 152,768
+     - 157,888
 
 Deviations
 ----------

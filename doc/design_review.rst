@@ -37,10 +37,14 @@ that is not yet in the suite is listed in the README's known issues.
      - At K = 64 with warm-up on every outer window the engine needs 12.1 to
        13.4 cycles per bit, and 14.4 with D = 8, P = 8.
      - high
-     - Two inner recursions run in every cycle, the terminated last outer
-       window skips warm-up, and a commit requires D >= 8·P.
-     - fol_siso cycle counters at K = 64 and K = 1,024
-       (``dv/tests/siso``)
+     - Two inner recursions run in every cycle and a commit requires
+       D >= 8·P. The outer forward pass runs one window ahead in a forward
+       memory of two outer windows, and the last two outer windows are one
+       backward pass without warm-up. The worst accepted case, K = 80 at
+       D = 8, P = 1, takes 11.81 cycles, and K = 64 takes 11.67.
+     - fol_siso cycle counters at K = 64 to 112, 256 and 1,024 at the
+       smallest and largest pilot overhead, both builds (budget entries in
+       ``dv/tests/siso``)
    * - R4
      - The inner forward pass and the warm-up read two windows in one cycle
        from a one-read store.
@@ -195,3 +199,28 @@ that is not yet in the suite is listed in the README's known issues.
      - low
      - Corrected to 256 added flops. The change adds 3,072 bits of SRAM.
      - ``make ram-report``
+   * - E1
+     - The merged last outer pass writes decision window L before window
+       L-1, and the held window is cleared if the next half starts before
+       fol_ilv has flushed it, so the CRC misses the CRC bits.
+     - high
+     - fol_jobq starts no half before ``o_outer_done``, which the decoder
+       section now states, and fol_ilv asserts that no outer result is
+       pending at ``i_half_start``.
+     - ``a_start_after_result`` in every fol_ilv and top-level run,
+       ``crc_and_repeat_flags`` in ``dv/tests/ilv`` with the merged order
+   * - E2
+     - The outer half is longest per bit when its last window is short, so
+       K = 64 is not the worst size.
+     - low
+     - Measured. K = 80 (last outer window of 4 steps) at D = 8, P = 1 is
+       the worst case at 11.81 cycles.
+     - ``short_sizes_most_pilots`` in ``dv/tests/siso``
+   * - E3
+     - With the forward memory in two 1R1W RAMs, a warm-up beside a
+       backward pass would need two reads of one RAM in a cycle.
+     - high
+     - No fault. Warm-ups read the input buffer, and only the one backward
+       pass that issues at a time reads the forward memory.
+     - ``a_one_bwd`` in fol_siso_dp, the whole ``dv/tests/siso`` suite
+       bit-exact in both builds

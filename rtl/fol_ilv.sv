@@ -41,83 +41,89 @@ module fol_ilv
 );
 
   localparam int EXT_ADDR_W = $clog2(EXT_DEPTH);
-  localparam int SNAP_PTR_W = $clog2(SNAP_DEPTH);
-  localparam int SNAP_CNT_W = $clog2(SNAP_DEPTH + 1);
+  localparam int SNAP_SLOT_W = $clog2(SNAP_DEPTH);
   localparam int BYTE_W = $clog2(WIN_BYTES);
 
   // Half state
-  logic                       outer_r;
-  logic                       zero_apri_r;
-  logic      [   CODED_W-1:0] n_r;
-  logic      [     QPP_W-1:0] two_f2_r;
-  logic      [       K_W-1:0] info_bits_r;
-  logic      [   CODED_W-1:0] n_job;
-  logic      [     QPP_W-1:0] two_f2_job;
-  logic      [     QPP_W-1:0] g0_job;
+  logic                        outer_r;
+  logic                        zero_apri_r;
+  logic      [    CODED_W-1:0] n_r;
+  logic      [      QPP_W-1:0] two_f2_r;
+  logic      [        K_W-1:0] info_bits_r;
+  logic      [    CODED_W-1:0] n_job;
+  logic      [      QPP_W-1:0] two_f2_job;
+  logic      [      QPP_W-1:0] g0_job;
 
   // Read-side generator
-  logic      [   CODED_W-1:0] rd_idx_r;
-  logic      [     QPP_W-1:0] pi_r;
-  logic      [     QPP_W-1:0] g_r;
-  logic      [     QPP_W-1:0] g_prev_r;
-  logic                       rd_outer;
-  logic                       rd_win_top;
+  logic      [    CODED_W-1:0] rd_idx_r;
+  logic      [      QPP_W-1:0] pi_r;
+  logic      [      QPP_W-1:0] g_r;
+  logic      [      QPP_W-1:0] g_prev_r;
+  logic                        rd_outer;
+  logic                        rd_win_top;
 
-  // Window snapshots
-  qpp_snap_t                  snap_r          [SNAP_DEPTH];
-  logic      [SNAP_PTR_W-1:0] snap_wr_ptr_r;
-  logic      [SNAP_PTR_W-1:0] snap_rd_ptr_r;
-  logic      [SNAP_CNT_W-1:0] snap_cnt_r;
-  logic                       snap_push;
-  logic                       snap_pop;
-  qpp_snap_t                  snap_head;
+  // Window snapshots, one slot per window number modulo SNAP_DEPTH
+  qpp_snap_t                   snap_r          [SNAP_DEPTH];
+  logic      [ SNAP_DEPTH-1:0] snap_valid_r;
+  logic      [SNAP_SLOT_W-1:0] snap_wr_slot;
+  logic      [SNAP_SLOT_W-1:0] snap_rd_slot;
+  logic                        snap_push;
+  logic                        snap_pop;
+  qpp_snap_t                   snap_head;
 
   // Write-side generator
-  logic                       wr_top_r;
-  logic      [     QPP_W-1:0] pi_w_r;
-  logic      [     QPP_W-1:0] g_w_r;
-  logic      [   CODED_W-1:0] wr_idx_exp_r;
-  logic                       wr_outer;
-  logic      [     QPP_W-1:0] wr_pi;
-  logic      [     QPP_W-1:0] wr_g;
+  logic                        wr_top_r;
+  logic      [      QPP_W-1:0] pi_w_r;
+  logic      [      QPP_W-1:0] g_w_r;
+  logic      [    CODED_W-1:0] wr_idx_exp_r;
+  logic                        wr_outer;
+  logic      [      QPP_W-1:0] wr_pi;
+  logic      [      QPP_W-1:0] wr_g;
 
   // Extrinsic store ports
-  logic      [EXT_ADDR_W-1:0] ext_rd_addr;
-  logic      [EXT_ADDR_W-1:0] ext_wr_addr;
-  logic      [     EXT_W-1:0] ext_rd_data;
+  logic      [ EXT_ADDR_W-1:0] ext_rd_addr;
+  logic      [ EXT_ADDR_W-1:0] ext_wr_addr;
+  logic      [      EXT_W-1:0] ext_rd_data;
 
   // Decision collection and flush
-  logic                       dec_take;
-  logic      [     WIN_W-1:0] dec_win;
-  logic                       col_valid_r;
-  logic      [     WIN_W-1:0] col_win_r;
-  logic      [       WIN-1:0] col_bits_r;
-  logic                       col_handover;
-  logic                       fl_busy_r;
-  logic      [     WIN_W-1:0] fl_win_r;
-  logic      [       WIN-1:0] fl_bits_r;
-  logic      [      BYTE_W:0] fl_bytes_r;
-  logic      [      BYTE_W:0] fl_rd_cnt_r;
-  logic      [      BYTE_W:0] fl_done_cnt_r;
-  logic                       fl_rd_en;
-  logic      [DEC_ADDR_W-1:0] fl_rd_addr;
-  logic                       fl_chk_r;
-  logic      [DEC_ADDR_W-1:0] fl_chk_addr_r;
-  logic      [           7:0] fl_chk_byte_r;
-  logic      [  DEC_ADDR_W:0] info_bytes_r;
-  logic      [  DEC_ADDR_W:0] win_bytes_left;
-  logic      [          15:0] crc_r;
-  logic                       same_r;
-  logic                       done_pend_r;
-  logic                       outer_done_r;
-  logic                       crc_ok_r;
-  logic                       dec_same_r;
+  logic                        dec_take;
+  logic      [      WIN_W-1:0] dec_win;
+  logic                        col_valid_r;
+  logic      [      WIN_W-1:0] col_win_r;
+  logic      [        WIN-1:0] col_bits_r;
+  logic                        col_handover;
+  logic                        col_down;
+  logic                        hold_valid_r;
+  logic      [      WIN_W-1:0] hold_win_r;
+  logic      [        WIN-1:0] hold_bits_r;
+  logic                        hold_handover;
+  logic      [      WIN_W-1:0] fl_src_win;
+  logic      [        WIN-1:0] fl_src_bits;
+  logic                        fl_busy_r;
+  logic      [      WIN_W-1:0] fl_win_r;
+  logic      [        WIN-1:0] fl_bits_r;
+  logic      [       BYTE_W:0] fl_bytes_r;
+  logic      [       BYTE_W:0] fl_rd_cnt_r;
+  logic      [       BYTE_W:0] fl_done_cnt_r;
+  logic                        fl_rd_en;
+  logic      [ DEC_ADDR_W-1:0] fl_rd_addr;
+  logic                        fl_chk_r;
+  logic      [ DEC_ADDR_W-1:0] fl_chk_addr_r;
+  logic      [            7:0] fl_chk_byte_r;
+  logic      [   DEC_ADDR_W:0] info_bytes_r;
+  logic      [   DEC_ADDR_W:0] win_bytes_left;
+  logic      [           15:0] crc_r;
+  logic                        same_r;
+  logic                        done_pend_r;
+  logic                        outer_done_r;
+  logic                        crc_ok_r;
+  logic                        dec_same_r;
 
   // Decision bank ports
-  logic                       dec_ram_rd_en;
-  logic      [DEC_ADDR_W-1:0] dec_ram_rd_addr;
-  logic      [           7:0] dec_ram_rd_data;
-  logic                       dec_rd_valid_r;
+  logic                        dec_ram_rd_en;
+  logic      [ DEC_ADDR_W-1:0] dec_ram_rd_addr;
+  logic      [            7:0] dec_ram_rd_data;
+  logic                        dec_rd_valid_r;
 
   // Derive per-job constants
   assign n_job = coded_len(i_job.k);
@@ -172,37 +178,30 @@ module fol_ilv
   assign ext_rd_addr = outer_r ? EXT_ADDR_W'(pi_r) : EXT_ADDR_W'(i_apri_rd_idx);
   assign o_apri_rd_data = zero_apri_r ? '0 : ext_rd_data;
 
-  // Snapshot the generator at each window top
-  assign snap_push = rd_outer && rd_win_top;
-  assign snap_head = snap_r[snap_rd_ptr_r];
+  // Snapshot the generator at each window top. The writes take the windows
+  // out of order at the end of the outer half, so each window has its slot.
+  assign snap_push    = rd_outer && rd_win_top;
+  assign snap_wr_slot = i_apri_rd_idx[6+:SNAP_SLOT_W];
+  assign snap_rd_slot = i_ext_wr_idx[6+:SNAP_SLOT_W];
+  assign snap_head    = snap_r[snap_rd_slot];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snap_wr_ptr_r <= '0;
-      snap_rd_ptr_r <= '0;
-      snap_cnt_r    <= '0;
-    end else if (i_half_start) begin
-      snap_wr_ptr_r <= '0;
-      snap_rd_ptr_r <= '0;
-      snap_cnt_r    <= '0;
+    if (!i_rst_n || i_half_start) begin
+      snap_valid_r <= '0;
     end else begin
-      if (snap_push) begin
-        snap_wr_ptr_r <= snap_wr_ptr_r + 1'b1;
-      end
-      if (snap_pop) begin
-        snap_rd_ptr_r <= snap_rd_ptr_r + 1'b1;
-      end
-      if (snap_push && !snap_pop) begin
-        snap_cnt_r <= snap_cnt_r + 1'b1;
-      end else if (snap_pop && !snap_push) begin
-        snap_cnt_r <= snap_cnt_r - 1'b1;
+      for (int i = 0; i < SNAP_DEPTH; i++) begin
+        if (snap_push && (snap_wr_slot == SNAP_SLOT_W'(i))) begin
+          snap_valid_r[i] <= 1'b1;
+        end else if (snap_pop && (snap_rd_slot == SNAP_SLOT_W'(i))) begin
+          snap_valid_r[i] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (snap_push) begin
-      snap_r[snap_wr_ptr_r] <= '{idx: i_apri_rd_idx, pi: pi_r, g_prev: g_prev_r};
+      snap_r[snap_wr_slot] <= '{idx: i_apri_rd_idx, pi: pi_r, g_prev: g_prev_r};
     end
   end
 
@@ -252,11 +251,15 @@ module fol_ilv
   // Decisions
   // ---------------------------------------------------------------------------
 
-  // Collect one window of new decisions in flops
+  // Collect one window of new decisions in flops. The CRC needs the windows
+  // in bit order, so a window that is followed by a lower one (the last
+  // outer window comes before the one below it) waits in the hold register.
   assign dec_take = i_dec_wr_en && (i_dec_wr_idx < info_bits_r);
   assign dec_win = i_dec_wr_idx[K_W-1-:WIN_W];
-  assign col_handover = col_valid_r && ((dec_take && (dec_win != col_win_r)) ||
+  assign col_down = col_valid_r && dec_take && (dec_win < col_win_r);
+  assign col_handover = col_valid_r && ((dec_take && (dec_win > col_win_r)) ||
                                         (done_pend_r && !dec_take && !fl_busy_r));
+  assign hold_handover = hold_valid_r && !col_valid_r && !fl_busy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,7 +271,7 @@ module fol_ilv
     end else if (dec_take) begin
       col_valid_r <= 1'b1;
       col_win_r   <= dec_win;
-      if (col_handover || !col_valid_r) begin
+      if (col_handover || col_down || !col_valid_r) begin
         col_bits_r <= WIN'(i_dec_wr_bit) << i_dec_wr_idx[4:0];
       end else begin
         col_bits_r[i_dec_wr_idx[4:0]] <= i_dec_wr_bit;
@@ -278,8 +281,27 @@ module fol_ilv
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+      hold_win_r   <= '0;
+      hold_bits_r  <= '0;
+    end else if (i_half_start) begin
+      hold_valid_r <= 1'b0;
+    end else if (col_down) begin
+      hold_valid_r <= 1'b1;
+      hold_win_r   <= col_win_r;
+      hold_bits_r  <= col_bits_r;
+    end else if (hold_handover) begin
+      hold_valid_r <= 1'b0;
+    end
+  end
+
+  assign fl_src_win = col_handover ? col_win_r : hold_win_r;
+  assign fl_src_bits = col_handover ? col_bits_r : hold_bits_r;
+
   // Bytes of the handed-over window that hold information or CRC bits
-  assign win_bytes_left = info_bytes_r - {col_win_r, 2'b00};
+  assign win_bytes_left = info_bytes_r - {fl_src_win, 2'b00};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -317,10 +339,10 @@ module fol_ilv
           fl_busy_r <= 1'b0;
         end
       end
-      if (col_handover) begin
+      if (col_handover || hold_handover) begin
         fl_busy_r <= 1'b1;
-        fl_win_r <= col_win_r;
-        fl_bits_r <= col_bits_r;
+        fl_win_r <= fl_src_win;
+        fl_bits_r <= fl_src_bits;
         fl_bytes_r    <= (win_bytes_left > (DEC_ADDR_W + 1)'(WIN_BYTES)) ?
             (BYTE_W + 1)'(WIN_BYTES) : win_bytes_left[BYTE_W:0];
         fl_rd_cnt_r <= '0;
@@ -354,7 +376,7 @@ module fol_ilv
       outer_done_r <= 1'b0;
       if (i_half_done && outer_r) begin
         done_pend_r <= 1'b1;
-      end else if (done_pend_r && !col_valid_r && !fl_busy_r && !fl_chk_r) begin
+      end else if (done_pend_r && !col_valid_r && !hold_valid_r && !fl_busy_r && !fl_chk_r) begin
         done_pend_r  <= 1'b0;
         outer_done_r <= 1'b1;
         crc_ok_r     <= (crc_r == '0);
@@ -432,7 +454,7 @@ module fol_ilv
 
   a_wr_top :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   wr_outer && wr_top_r |-> snap_cnt_r != '0 && i_ext_wr_idx == snap_head.idx)
+                   wr_outer && wr_top_r |-> snap_valid_r[snap_rd_slot] && i_ext_wr_idx == snap_head.idx)
   else $error("fol_ilv: window write at %0d without its snapshot", i_ext_wr_idx);
 
   a_wr_order :
@@ -441,13 +463,23 @@ module fol_ilv
   else $error("fol_ilv: write index %0d, expected %0d", i_ext_wr_idx, wr_idx_exp_r);
 
   a_snap_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   snap_push && !snap_pop |-> snap_cnt_r != SNAP_CNT_W'(SNAP_DEPTH))
-  else $error("fol_ilv: snapshot overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_push |-> !snap_valid_r[snap_wr_slot])
+  else $error("fol_ilv: snapshot of window %0d overwritten before use", i_apri_rd_idx >> 6);
 
   a_flush_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) col_handover |-> !fl_busy_r)
   else $error("fol_ilv: decision window complete while the previous one flushes");
+
+  // The decisions of an outer half reach the bank before o_outer_done, and
+  // fol_jobq starts no half before it
+  a_start_after_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_half_start |-> !(done_pend_r || col_valid_r || hold_valid_r || fl_busy_r))
+  else $error("fol_ilv: half started before the last outer result");
+
+  a_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_down |-> !hold_valid_r)
+  else $error("fol_ilv: second decision window out of order");
 
   a_bank_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fl_rd_en && i_dec_rd_en))

@@ -49,11 +49,11 @@ module fol_siso
   logic      [                1:0]                buf_rd_en;
   logic      [                1:0][   STEP_W-1:0] buf_rd_addr;
   entry_t    [                1:0]                buf_rd_data;
-  logic      [      NUM_BANKS-1:0]                alpha_rd_en;
-  logic      [         STEP_W-1:0]                alpha_rd_addr;
+  logic      [     ALPHA_RAMS-1:0]                alpha_rd_en;
+  logic      [          ROW_W-1:0]                alpha_rd_addr;
   logic      [        ALPHA_W-1:0]                alpha_rd_data;
-  logic      [      NUM_BANKS-1:0]                alpha_wr_en;
-  logic      [         STEP_W-1:0]                alpha_wr_addr;
+  logic      [     ALPHA_RAMS-1:0]                alpha_wr_en;
+  logic      [          ROW_W-1:0]                alpha_wr_addr;
   logic      [        ALPHA_W-1:0]                alpha_wr_data;
   logic                                           fwd_done;
   logic                                           warm_done;
@@ -118,45 +118,21 @@ module fol_siso
     );
   end
 
-  // Forward metrics, three banks
-  fol_ram_1r1w #(
-      .DEPTH(WIN),
-      .WIDTH(BANK0_W)
-  ) u_alpha_ram0 (
-      .i_clk    (i_clk),
-      .i_rd_en  (alpha_rd_en[0]),
-      .i_rd_addr(alpha_rd_addr),
-      .o_rd_data(alpha_rd_data[BANK0_LO+:BANK0_W]),
-      .i_wr_en  (alpha_wr_en[0]),
-      .i_wr_addr(alpha_wr_addr),
-      .i_wr_data(alpha_wr_data[BANK0_LO+:BANK0_W])
-  );
-
-  fol_ram_1r1w #(
-      .DEPTH(WIN),
-      .WIDTH(BANK1_W)
-  ) u_alpha_ram1 (
-      .i_clk    (i_clk),
-      .i_rd_en  (alpha_rd_en[1]),
-      .i_rd_addr(alpha_rd_addr),
-      .o_rd_data(alpha_rd_data[BANK1_LO+:BANK1_W]),
-      .i_wr_en  (alpha_wr_en[1]),
-      .i_wr_addr(alpha_wr_addr),
-      .i_wr_data(alpha_wr_data[BANK1_LO+:BANK1_W])
-  );
-
-  fol_ram_1r1w #(
-      .DEPTH(WIN),
-      .WIDTH(BANK2_W)
-  ) u_alpha_ram2 (
-      .i_clk    (i_clk),
-      .i_rd_en  (alpha_rd_en[2]),
-      .i_rd_addr(alpha_rd_addr),
-      .o_rd_data(alpha_rd_data[BANK2_LO+:BANK2_W]),
-      .i_wr_en  (alpha_wr_en[2]),
-      .i_wr_addr(alpha_wr_addr),
-      .i_wr_data(alpha_wr_data[BANK2_LO+:BANK2_W])
-  );
+  // Forward metrics, two outer windows or three inner banks
+  for (genvar r = 0; r < ALPHA_RAMS; r++) begin : g_alpha
+    fol_ram_1r1w #(
+        .DEPTH(2 * WIN),
+        .WIDTH(ALPHA_RAM_W)
+    ) u_alpha_ram (
+        .i_clk    (i_clk),
+        .i_rd_en  (alpha_rd_en[r]),
+        .i_rd_addr(alpha_rd_addr),
+        .o_rd_data(alpha_rd_data[r*ALPHA_RAM_W+:ALPHA_RAM_W]),
+        .i_wr_en  (alpha_wr_en[r]),
+        .i_wr_addr(alpha_wr_addr),
+        .i_wr_data(alpha_wr_data[r*ALPHA_RAM_W+:ALPHA_RAM_W])
+    );
+  end
 
   // Recursions and soft outputs
   fol_siso_dp #(

@@ -4,41 +4,41 @@ module fol_siso_ctrl
   import fol_pkg::*;
   import fol_siso_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Half-iteration control
     // The interleaver coefficients and the iteration limit are not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dec_job_t                              i_job,
+    input  dec_job_t                               i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  i_half_start,
-    input  logic                                  i_half_outer,
-    input  logic      [   ITER_W-1:0]             i_iter,
-    output logic                                  o_half_done,
-    output logic                                  o_busy,
-    output half_cfg_t                             o_cfg,
+    input  logic                                   i_half_start,
+    input  logic                                   i_half_outer,
+    input  logic      [    ITER_W-1:0]             i_iter,
+    output logic                                   o_half_done,
+    output logic                                   o_busy,
+    output half_cfg_t                              o_cfg,
     // Channel LLR and a priori reads
-    output logic                                  o_llr_rd_en,
-    output logic      [    SYM_W-1:0]             o_llr_rd_addr,
-    input  logic      [    LLR_W-1:0]             i_llr_rd_data,
-    output logic                                  o_apri_rd_en,
-    output logic      [  CODED_W-1:0]             o_apri_rd_idx,
-    input  logic      [    EXT_W-1:0]             i_apri_rd_data,
+    output logic                                   o_llr_rd_en,
+    output logic      [     SYM_W-1:0]             o_llr_rd_addr,
+    input  logic      [     LLR_W-1:0]             i_llr_rd_data,
+    output logic                                   o_apri_rd_en,
+    output logic      [   CODED_W-1:0]             o_apri_rd_idx,
+    input  logic      [     EXT_W-1:0]             i_apri_rd_data,
     // Input buffer write
-    output logic                                  o_buf_wr_en,
-    output logic                                  o_buf_wr_half,
-    output logic      [   STEP_W-1:0]             o_buf_wr_addr,
-    output entry_t                                o_buf_wr_data,
+    output logic                                   o_buf_wr_en,
+    output logic                                   o_buf_wr_half,
+    output logic      [    STEP_W-1:0]             o_buf_wr_addr,
+    output entry_t                                 o_buf_wr_data,
     // Issued steps and window memory reads
-    output tag_t      [NUM_LANES-1:0]             o_tag,
-    output logic      [          1:0]             o_buf_rd_en,
-    output logic      [          1:0][STEP_W-1:0] o_buf_rd_addr,
-    output logic      [NUM_BANKS-1:0]             o_alpha_rd_en,
-    output logic      [   STEP_W-1:0]             o_alpha_rd_addr,
+    output tag_t      [ NUM_LANES-1:0]             o_tag,
+    output logic      [           1:0]             o_buf_rd_en,
+    output logic      [           1:0][STEP_W-1:0] o_buf_rd_addr,
+    output logic      [ALPHA_RAMS-1:0]             o_alpha_rd_en,
+    output logic      [     ROW_W-1:0]             o_alpha_rd_addr,
     // Completions from the datapath
-    input  logic                                  i_fwd_done,
-    input  logic                                  i_warm_done,
-    input  logic                                  i_bwd_done
+    input  logic                                   i_fwd_done,
+    input  logic                                   i_warm_done,
+    input  logic                                   i_bwd_done
 );
 
   // A pilot period D + P reaches 271 symbols
@@ -108,11 +108,16 @@ module fol_siso_ctrl
   logic        [NUM_LANES-1:0]                lane_buf_r;
   logic        [NUM_LANES-1:0][          1:0] lane_bank_r;
   logic        [NUM_LANES-1:0]                lane_init_r;
+  logic        [NUM_LANES-1:0]                lane_chain_r;
   logic        [NUM_LANES-1:0]                lane_issue;
   logic        [NUM_LANES-1:0]                lane_last;
   logic        [NUM_LANES-1:0]                lane_free;
   logic        [NUM_LANES-1:0]                lane_start;
 
+  logic                                       merge;
+  logic        [WIN_IDX_W-1:0]                bwd_win;
+  logic                                       bwd_end;
+  logic                                       bwd_chain;
   logic                                       bwd_ok;
 
   logic                                       fwd_idle;
@@ -124,6 +129,7 @@ module fol_siso_ctrl
   logic        [WIN_IDX_W-1:0]                pick_win;
   logic        [   STEP_W-1:0]                pick_end;
   logic                                       pick_init;
+  logic                                       pick_chain;
   logic                                       fwd_iss_inc;
   logic                                       warm_iss_inc;
   logic                                       bwd_iss_inc;
@@ -310,12 +316,30 @@ module fol_siso_ctrl
   // Job selection
   // ---------------------------------------------------------------------------
 
-  // Backward passes run in window order, so their writes do too. A backward
-  // pass may issue right behind its warm-up, because both lanes have the
-  // same depth and the handover happens at the metric registers.
+  // The outer half runs its last two windows as one backward pass from the
+  // terminated end, because a warm-up over the last window would repeat the
+  // last window's own backward recursion step for step
+  assign merge = cfg_r.outer && (cfg_r.last_win != '0);
+  assign bwd_chain = merge && (bwd_next_r == cfg_r.last_win);
+
+  always_comb begin
+    if (merge && (bwd_next_r + 1'b1 == cfg_r.last_win)) begin
+      bwd_win = cfg_r.last_win;
+    end else if (bwd_chain) begin
+      bwd_win = cfg_r.last_win - 1'b1;
+    end else begin
+      bwd_win = bwd_next_r;
+    end
+  end
+
+  assign bwd_end = (bwd_win == cfg_r.last_win);
+
+  // Backward passes issue one at a time, so their writes keep the pass
+  // order. A backward pass may issue right behind its warm-up or the pass it
+  // continues, because both lanes have the same depth and the handover
+  // happens at the metric registers.
   assign bwd_ok = (bwd_next_r <= cfg_r.last_win) && (bwd_next_r == bwd_iss_now) &&
-      (fwd_done_r > bwd_next_r) &&
-      ((bwd_next_r == cfg_r.last_win) || (warm_iss_now > bwd_next_r));
+      (fwd_done_r > bwd_win) && (bwd_end || bwd_chain || (warm_iss_now > bwd_win));
 
   // A warm-up waits for its window to be loaded and for the backward pass
   // that takes over the previous warm-up result. It shares a buffer half
@@ -323,28 +347,32 @@ module fol_siso_ctrl
   // Over the last window the warm-up may go before the forward pass.
   assign fwd_idle = (fwd_next_r == fwd_iss_now);
   assign warm_idle = (warm_next_r == warm_iss_now);
-  assign warm_ok = (warm_next_r < cfg_r.last_win) && warm_idle && (bwd_next_r >= warm_next_r) &&
+  assign warm_ok = (warm_next_r + WIN_IDX_W'(merge) < cfg_r.last_win) && warm_idle &&
+      (bwd_next_r >= warm_next_r) &&
       (wr_full_r > warm_next_r + 1'b1) &&
       (cfg_r.outer || (fwd_iss_now > warm_next_r + 1'b1) ||
        (fwd_idle && (fwd_next_r == cfg_r.last_win) && (warm_next_r + 1'b1 == cfg_r.last_win)));
 
-  // The forward pass needs a free bank of the window memory. When the last
-  // window is already loaded, its warm-up goes first, because the backward
-  // passes that wait for it end the half.
+  // The forward pass needs a free bank of the window memory, which holds two
+  // outer or three inner windows. When the last inner window is already
+  // loaded, its warm-up goes first, because the backward passes that wait
+  // for it end the half.
   assign fwd_ok = (fwd_next_r <= cfg_r.last_win) && fwd_idle &&
-      (cfg_r.outer ? (bwd_iss_now >= fwd_next_r) : (bwd_iss_now + WIN_IDX_W'(2) >= fwd_next_r)) &&
+      (bwd_iss_now + (cfg_r.outer ? WIN_IDX_W'(1) : WIN_IDX_W'(2)) >= fwd_next_r) &&
       (cfg_r.outer || ((warm_idle || (warm_iss_now + 1'b1 != fwd_next_r)) &&
                        ((fwd_next_r != cfg_r.last_win) || (wr_full_r <= fwd_next_r) ||
                         (warm_next_r >= fwd_next_r))));
 
   always_comb begin
-    pick      = REC_IDLE;
-    pick_win  = '0;
-    pick_init = 1'b0;
+    pick       = REC_IDLE;
+    pick_win   = '0;
+    pick_init  = 1'b0;
+    pick_chain = 1'b0;
     if (bwd_ok) begin
-      pick      = REC_BWD;
-      pick_win  = bwd_next_r;
-      pick_init = (bwd_next_r == cfg_r.last_win);
+      pick       = REC_BWD;
+      pick_win   = bwd_win;
+      pick_init  = bwd_end;
+      pick_chain = bwd_chain;
     end else if (warm_ok) begin
       pick      = REC_WARM;
       pick_win  = warm_next_r;
@@ -405,6 +433,7 @@ module fol_siso_ctrl
         lane_buf_r[l]   <= 1'b0;
         lane_bank_r[l]  <= '0;
         lane_init_r[l]  <= 1'b0;
+        lane_chain_r[l] <= 1'b0;
       end else if (i_half_start) begin
         lane_busy_r[l] <= 1'b0;
         lane_rec_r[l]  <= REC_IDLE;
@@ -419,6 +448,7 @@ module fol_siso_ctrl
         lane_buf_r[l]   <= (pick == REC_WARM) ? !pick_win[0] : pick_win[0];
         lane_bank_r[l]  <= (pick == REC_FWD) ? fwd_bank_r : bwd_bank_r;
         lane_init_r[l]  <= pick_init;
+        lane_chain_r[l] <= pick_chain;
       end else if (lane_issue[l]) begin
         if (lane_last[l]) begin
           lane_busy_r[l] <= 1'b0;
@@ -450,6 +480,7 @@ module fol_siso_ctrl
       o_tag[l].buf_sel  = lane_buf_r[l];
       o_tag[l].bank     = lane_bank_r[l];
       o_tag[l].end_init = lane_init_r[l];
+      o_tag[l].chain    = lane_chain_r[l];
     end
   end
 
@@ -469,11 +500,12 @@ module fol_siso_ctrl
           o_buf_rd_addr[lane_buf_r[l]] = lane_step_r[l];
         end
         if (lane_rec_r[l] == REC_BWD) begin
-          o_alpha_rd_addr = lane_step_r[l];
           if (cfg_r.outer) begin
-            o_alpha_rd_en = '1;
+            o_alpha_rd_en   = '1;
+            o_alpha_rd_addr = {lane_win_r[l][0], lane_step_r[l]};
           end else begin
-            o_alpha_rd_en[lane_bank_r[l]] = 1'b1;
+            o_alpha_rd_en[lane_bank_r[l]==2'd2] = 1'b1;
+            o_alpha_rd_addr = {lane_bank_r[l] == 2'd1, lane_step_r[l]};
           end
         end
       end

@@ -18,8 +18,8 @@ module fol_siso_dp
     input  tag_t      [      NUM_LANES-1:0]                i_tag,
     input  entry_t    [                1:0]                i_buf_rd_data,
     input  logic      [        ALPHA_W-1:0]                i_alpha_rd_data,
-    output logic      [      NUM_BANKS-1:0]                o_alpha_wr_en,
-    output logic      [         STEP_W-1:0]                o_alpha_wr_addr,
+    output logic      [     ALPHA_RAMS-1:0]                o_alpha_wr_en,
+    output logic      [          ROW_W-1:0]                o_alpha_wr_addr,
     output logic      [        ALPHA_W-1:0]                o_alpha_wr_data,
     // Results
     output logic                                           o_ext_wr_en,
@@ -110,14 +110,9 @@ module fol_siso_dp
     logic signed [        BR_W-1:0] isi;
     logic signed [        BR_W-1:0] llr;
 
-    // Pick the bank that holds this lane's inner window
-    always_comb begin
-      case (s1_tag_r[l].bank)
-        2'd0: bank_word = i_alpha_rd_data[BANK0_LO+:INNER_WORD_W];
-        2'd1: bank_word = i_alpha_rd_data[BANK1_LO+:INNER_WORD_W];
-        default: bank_word = i_alpha_rd_data[BANK2_LO+:INNER_WORD_W];
-      endcase
-    end
+    // Pick the RAM that holds this lane's inner bank
+    assign bank_word = (s1_tag_r[l].bank == 2'd2) ? i_alpha_rd_data[ALPHA_RAM_W+:INNER_WORD_W] :
+        i_alpha_rd_data[0+:INNER_WORD_W];
 
     always_comb begin
       if (s1_tag_r[l].rec == REC_BWD && !i_cfg.outer) begin
@@ -176,11 +171,12 @@ module fol_siso_dp
     end
 
     // A warm-up or backward pass starts from fixed metrics or takes over
-    // the warm-up result, pending corrections included
+    // the warm-up result, pending corrections included. A chained backward
+    // pass goes on from the metrics of the pass before it.
     always_comb begin
       prev_met[l] = met_r[lane_set[l]];
       prev_cor[l] = cor_r[lane_set[l]];
-      if (s2_tag_r[l].first && s2_tag_r[l].rec != REC_FWD) begin
+      if (s2_tag_r[l].first && s2_tag_r[l].rec != REC_FWD && !s2_tag_r[l].chain) begin
         if (s2_tag_r[l].end_init) begin
           prev_cor[l] = '0;
           for (int s = 0; s < OUTER_STATES; s++) begin
@@ -382,18 +378,16 @@ module fol_siso_dp
 
   always_comb begin
     o_alpha_wr_en   = '0;
-    o_alpha_wr_addr = s2_tag_r[fwd_lane].step;
+    o_alpha_wr_addr = {s2_tag_r[fwd_lane].win[0], s2_tag_r[fwd_lane].step};
     o_alpha_wr_data = '0;
     if (i_cfg.outer) begin
-      o_alpha_wr_en   = {NUM_BANKS{fwd_valid && !s2_tag_r[0].beat}};
+      o_alpha_wr_en   = {ALPHA_RAMS{fwd_valid && !s2_tag_r[0].beat}};
       o_alpha_wr_data = prev_met[0];
     end else if (fwd_valid) begin
-      o_alpha_wr_en[s2_tag_r[fwd_lane].bank] = 1'b1;
-      case (s2_tag_r[fwd_lane].bank)
-        2'd0: o_alpha_wr_data[BANK0_LO+:INNER_WORD_W] = inner_word;
-        2'd1: o_alpha_wr_data[BANK1_LO+:INNER_WORD_W] = inner_word;
-        default: o_alpha_wr_data[BANK2_LO+:INNER_WORD_W] = inner_word;
-      endcase
+      o_alpha_wr_addr = {s2_tag_r[fwd_lane].bank == 2'd1, s2_tag_r[fwd_lane].step};
+      o_alpha_wr_en[s2_tag_r[fwd_lane].bank==2'd2] = 1'b1;
+      o_alpha_wr_data[ALPHA_RAM_W+:INNER_WORD_W] = inner_word;
+      o_alpha_wr_data[0+:INNER_WORD_W] = inner_word;
     end
   end
 

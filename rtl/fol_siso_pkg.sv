@@ -22,15 +22,13 @@ package fol_siso_pkg;
   localparam int STEP_W = $clog2(WIN);
   localparam int WIN_IDX_W = 7;
   localparam int NUM_BANKS = 3;
+  localparam int ROW_W = STEP_W + 1;
 
-  // Window memory layout
+  // Window memory layout. Each RAM holds half the outer states, or two
+  // inner banks (low RAM) or one (high RAM) in the low bits.
   localparam int ALPHA_W = OUTER_STATES * MET_W;
-  localparam int BANK0_W = 54;
-  localparam int BANK1_W = 53;
-  localparam int BANK2_W = 53;
-  localparam int BANK0_LO = BANK1_W + BANK2_W;
-  localparam int BANK1_LO = BANK2_W;
-  localparam int BANK2_LO = 0;
+  localparam int ALPHA_RAMS = 2;
+  localparam int ALPHA_RAM_W = ALPHA_W / ALPHA_RAMS;
 
   // Input buffer entry. Inner steps hold the channel LLR in llr and the a
   // priori LLR or, at pilot steps, the known sign bit in aux. Outer steps
@@ -68,6 +66,7 @@ package fol_siso_pkg;
     logic                 buf_sel;
     logic [1:0]           bank;
     logic                 end_init;
+    logic                 chain;
   } tag_t;
 
   // Job fields held for one half

@@ -265,10 +265,18 @@ The order of these accesses is guaranteed as follows, within each half:
 - Extrinsic writes come window by window in increasing window order, and in
   decreasing index order inside a window, each index exactly once. In the
   outer half, the writes of step k are j = 2k+1 and then j = 2k.
+- In the outer half the last two windows count as one window in this order:
+  their writes run in decreasing index order from the top of the last window
+  down to the bottom of the window before it, after the writes of every
+  other window.
 - Every write of window w comes after every a priori read of windows w and
   w+1.
-- Decisions are written once each, window by window in increasing window
-  order and in decreasing k inside a window.
+- Decisions are written once each, in the order of the extrinsic writes of
+  their steps.
+
+After an outer half, fol_jobq starts the next half only after fol_ilv's
+``o_outer_done``, because fol_ilv writes the last decision windows to the
+decision bank between ``o_half_done`` and that pulse.
 
 Channel LLR reads follow no order and may repeat.
 
@@ -277,14 +285,82 @@ Resources and cycle cost
 
 The engine has eight add-compare-select units. An inner recursion step uses
 four of them, and two inner recursions run side by side, so an inner half
-costs about 1.5 cycles per spilled symbol. An outer recursion step uses all
-eight units for two cycles, and the forward, warm-up and backward passes run
-in turn, so an outer half costs about 6 cycles per step, less 64 cycles for
-the warm-up that the last window does not need. Because every a priori value is read once, at
-one read per cycle, a half also waits for its first two windows to be loaded:
-about 64 cycles in either half. Short bursts pay this start-up cost on few
-bits. ``o_stat_busy`` counts every cycle of a half, start-up included.
+costs about 1.5 cycles per spilled symbol. Because every a priori value and
+channel LLR is read once, at one read per cycle, the inner half waits about
+64 cycles for its first two windows. An outer recursion step uses all eight
+units for two cycles, and the outer passes run one at a time in this order:
 
-The window memory holds the forward metrics of one outer window or of three
-inner windows (32 × 160 bits, in three banks), and an input buffer of two
-windows (64 × 13 bits), 5,952 bits in all.
+  F0, F1, W0, B0, F2, W1, B1, ..., F(L-1), W(L-2), B(L-2), F(L), B(L), B(L-1)
+
+where F, W and B are the forward pass, the warm-up and the backward pass of a
+window and L is the last window. The forward pass runs one window ahead, so
+it streams behind the loader while the warm-up waits for its window. The
+warm-up over the last window would repeat the last window's own backward
+pass step for step, so the engine runs that pass first and goes straight on
+into window L-1 with its metrics. An outer half therefore costs about 6
+cycles per step, less 2 cycles for every step of the last window. The
+loader of window w+2 starts when B(w) has issued, which adds about 4 cycles
+a window.
+
+``o_stat_busy`` counts every cycle of a half, start-up and drain included.
+With ``i_half_start`` in the cycle after ``o_half_done``, the engine testbench
+measures these cycles per information bit per iteration (both builds give the
+same counts):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - K
+     - D, P
+     - Inner half
+     - Outer half
+     - Per bit
+   * - 64
+     - 8, 1
+     - 327
+     - 420
+     - 11.67
+   * - 64
+     - 128, 16
+     - 323
+     - 420
+     - 11.61
+   * - 64
+     - no pilots
+     - 307
+     - 420
+     - 11.36
+   * - 80
+     - 8, 1
+     - 395
+     - 550
+     - 11.81
+   * - 256
+     - 8, 1
+     - 983
+     - 1,584
+     - 10.03
+   * - 256
+     - no pilots
+     - 883
+     - 1,584
+     - 9.64
+   * - 1,024
+     - 8, 1
+     - 3,575
+     - 6,240
+     - 9.58
+   * - 1,024
+     - no pilots
+     - 3,187
+     - 6,240
+     - 9.21
+
+The window memory holds the forward metrics of two outer windows or of
+three inner windows in two RAMs of 64 × 80 bits. In the outer half each RAM
+holds half of the 16 states. In the inner half the low RAM holds two windows
+and the high RAM one, each step with its four metrics and its input entry,
+because only the backward pass reads this memory and the warm-up reads the
+input buffer. The input buffer holds two windows (64 × 13 bits). That is
+11,072 bits in all.

@@ -130,11 +130,14 @@ def half_schedule(n, outer, k, rng):
     index or None). Reads are consecutive with random gaps, and the reads of
     window w + 3 wait until the writes of window w have started. The writes
     of a window become due once the next window has been read, and go out in
-    decreasing index order with random stalls. Outer decisions of step k go
-    out with the write of coded bit 2k.
+    decreasing index order with random stalls. The last two outer windows
+    form one run from N - 1 down. Outer decisions of step k go out with the
+    write of coded bit 2k.
     """
     span = 2 * 32 if outer else 32
     windows = [(w, min(w + span, n)) for w in range(0, n, span)]
+    if outer and len(windows) > 1:
+        windows[-2:] = [(windows[-2][0], n)]
     pending = []
     due_window = 0
     started = 0

@@ -6,7 +6,6 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
@@ -15,7 +14,7 @@ from model import decoder
 
 MAXSTAR_TABLE = [6, 5, 4, 3, 3, 2, 1, 0]
 MAXSTAR_EN = os.environ.get("SISO_MAXSTAR_EN", "1") == "1"
-ENFORCE_K64_BUDGET = os.environ.get("SISO_K64_BUDGET", "1") == "1"
+ENFORCE_BUDGET = os.environ.get("SISO_BUDGET", "1") == "1"
 BUDGET = 12.0
 HALF_WATCHDOG = 30000
 RTL = runner.ROOT / "rtl"
@@ -275,6 +274,62 @@ async def run_burst(dut, label, seed, k, d, p, pilot_pat, ebn0_db, llr_gain, isi
     return costs, saturated
 
 
+def check_budget(costs, label):
+    if ENFORCE_BUDGET:
+        assert max(costs) <= BUDGET, f"{label} costs {max(costs):.2f} cycles per bit per iteration"
+
+
+async def budget_case(dut, seed, k, d, p, pilot_pat):
+    label = f"K={k} D={d} P={p}"
+    costs, _ = await run_burst(dut, label, seed=seed, k=k, d=d, p=p, pilot_pat=pilot_pat,
+                               ebn0_db=2.5, llr_gain=8.0, isi_w=2, iterations=2)
+    check_budget(costs, label.replace("=", " = "))
+
+
+@cocotb.test()
+async def k64_no_pilots(dut):
+    """K = 64 without pilots, the smallest spilled length of the size."""
+    start_clock(dut)
+    await budget_case(dut, seed=40, k=64, d=64, p=0, pilot_pat=0)
+
+
+@cocotb.test()
+async def short_sizes_most_pilots(dut):
+    """K = 72 to 112 at D = 8, P = 1, which gives every length of the last
+    outer window (4, 12, 20 and 28 steps)."""
+    start_clock(dut)
+    for number, k in enumerate((72, 80, 88, 96, 112)):
+        await budget_case(dut, seed=50 + number, k=k, d=8, p=1, pilot_pat=0x0001)
+
+
+@cocotb.test()
+async def k256_most_pilots(dut):
+    """K = 256 at the largest pilot overhead (D = 8, P = 1)."""
+    start_clock(dut)
+    await budget_case(dut, seed=41, k=256, d=8, p=1, pilot_pat=0x0001)
+
+
+@cocotb.test()
+async def k256_no_pilots(dut):
+    """K = 256 without pilots."""
+    start_clock(dut)
+    await budget_case(dut, seed=42, k=256, d=64, p=0, pilot_pat=0)
+
+
+@cocotb.test()
+async def k1024_most_pilots(dut):
+    """K = 1,024 at the largest pilot overhead, 2,348 spilled symbols."""
+    start_clock(dut)
+    await budget_case(dut, seed=43, k=1024, d=8, p=1, pilot_pat=0x0000)
+
+
+@cocotb.test()
+async def k1024_no_pilots(dut):
+    """K = 1,024 without pilots."""
+    start_clock(dut)
+    await budget_case(dut, seed=44, k=1024, d=200, p=0, pilot_pat=0)
+
+
 @cocotb.test()
 async def long_burst(dut):
     """K = 1,024 at the full spilled length, three iterations."""
@@ -290,8 +345,7 @@ async def short_burst_pilots(dut):
     start_clock(dut)
     costs, _ = await run_burst(dut, "K=64 D=8 P=1", seed=12, k=64, d=8, p=1, pilot_pat=0x0001,
                                ebn0_db=2.0, llr_gain=8.0, isi_w=2, iterations=3)
-    if ENFORCE_K64_BUDGET:
-        assert max(costs) <= BUDGET, f"K = 64 costs {max(costs):.2f} cycles per bit per iteration"
+    check_budget(costs, "K = 64")
 
 
 @cocotb.test()
@@ -300,8 +354,7 @@ async def short_burst_long_pilots(dut):
     start_clock(dut)
     costs, _ = await run_burst(dut, "K=64 D=128 P=16", seed=13, k=64, d=128, p=16,
                                pilot_pat=0xC000, ebn0_db=2.0, llr_gain=8.0, isi_w=2, iterations=3)
-    if ENFORCE_K64_BUDGET:
-        assert max(costs) <= BUDGET, f"K = 64 costs {max(costs):.2f} cycles per bit per iteration"
+    check_budget(costs, "K = 64")
 
 
 @cocotb.test()
@@ -492,58 +545,62 @@ SOURCES = [
 ]
 
 
-K64_TESTS = ["short_burst_pilots", "short_burst_long_pilots"]
-K64_MISS = ("known issue: K = 64 needs about 13.2 cycles per information bit per iteration "
-            "against the 12-cycle budget")
+BUDGET_TESTS = {
+    64: ["short_burst_pilots", "short_burst_long_pilots", "k64_no_pilots",
+         "short_sizes_most_pilots"],
+    256: ["k256_most_pilots", "k256_no_pilots"],
+    1024: ["k1024_most_pilots", "k1024_no_pilots"],
+}
+
+
+def run_siso(lean, testcase=None, budget=True):
+    env = {"SISO_BUDGET": "1" if budget else "0"}
+    parameters = {}
+    if lean:
+        env["SISO_MAXSTAR_EN"] = "0"
+        parameters = {"MAXSTAR_EN": 0}
+    runner.run(
+        toplevel="fol_siso_tb",
+        sources=SOURCES,
+        test_module="test_siso",
+        test_dir=HERE,
+        build_name="siso/lean" if lean else "siso/default",
+        parameters=parameters,
+        testcase=testcase,
+        extra_env=env,
+    )
 
 
 def test_siso():
-    """Every case bit for bit; the K = 64 budget is checked in its own entry."""
-    runner.run(
-        toplevel="fol_siso_tb",
-        sources=SOURCES,
-        test_module="test_siso",
-        test_dir=HERE,
-        build_name="siso/default",
-        extra_env={"SISO_K64_BUDGET": "0"},
-    )
+    """Every case bit for bit; the budgets are checked in their own entries."""
+    run_siso(lean=False, budget=False)
 
 
-@pytest.mark.xfail(strict=True, reason=K64_MISS)
 def test_siso_budget_k64():
-    runner.run(
-        toplevel="fol_siso_tb",
-        sources=SOURCES,
-        test_module="test_siso",
-        test_dir=HERE,
-        build_name="siso/default",
-        testcase=K64_TESTS,
-    )
+    run_siso(lean=False, testcase=BUDGET_TESTS[64])
+
+
+def test_siso_budget_k256():
+    run_siso(lean=False, testcase=BUDGET_TESTS[256])
+
+
+def test_siso_budget_k1024():
+    run_siso(lean=False, testcase=BUDGET_TESTS[1024] + ["long_burst"])
 
 
 def test_siso_lean():
-    """The lean build without the max* table, on the two budget sizes."""
-    runner.run(
-        toplevel="fol_siso_tb",
-        sources=SOURCES,
-        test_module="test_siso",
-        test_dir=HERE,
-        build_name="siso/lean",
-        parameters={"MAXSTAR_EN": 0},
-        testcase=["long_burst", "short_burst_pilots", "reset_mid_half"],
-        extra_env={"SISO_MAXSTAR_EN": "0", "SISO_K64_BUDGET": "0"},
-    )
+    """The lean build without the max* table, on the budget sizes and a reset."""
+    run_siso(lean=True, testcase=["long_burst", "short_burst_pilots", "reset_mid_half"],
+             budget=False)
 
 
-@pytest.mark.xfail(strict=True, reason=K64_MISS)
 def test_siso_lean_budget_k64():
-    runner.run(
-        toplevel="fol_siso_tb",
-        sources=SOURCES,
-        test_module="test_siso",
-        test_dir=HERE,
-        build_name="siso/lean",
-        parameters={"MAXSTAR_EN": 0},
-        testcase=["short_burst_pilots"],
-        extra_env={"SISO_MAXSTAR_EN": "0"},
-    )
+    run_siso(lean=True, testcase=BUDGET_TESTS[64])
+
+
+def test_siso_lean_budget_k256():
+    run_siso(lean=True, testcase=BUDGET_TESTS[256])
+
+
+def test_siso_lean_budget_k1024():
+    run_siso(lean=True, testcase=BUDGET_TESTS[1024])
