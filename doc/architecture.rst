@@ -187,10 +187,14 @@ sequence number included, so that every result carries it.
 Deviations
 ----------
 
-Fade estimates are extrapolated along the line through the last two pilot
-groups instead of being interpolated toward the next group. Interpolation
-would need every channel's samples delayed by one pilot spacing, at least
-40 kbit at usable widths, which the SRAM budget cannot hold.
+Fade estimates are never interpolated toward the next pilot group.
+Interpolation would need every channel's samples delayed by one pilot
+spacing, at least 40 kbit at usable widths, which the SRAM budget cannot
+hold. fol_fade instead smooths the group estimates with a first-order
+filter (an eighth of each new residual at reset) and holds the result
+between groups. Extrapolation along a slope is still available through
+``FADE_SLOPE_MAX``, but at P = 4 and Es/N0 near 0 dB the line through two
+noisy group estimates cost more than it gained, so it is off at reset.
 
 Spill staging holds 32 symbols per channel instead of the 64 that the
 requirements name. With a 512-bit context record, 64 symbols bring the total

@@ -224,3 +224,77 @@ that is not yet in the suite is listed in the README's known issues.
        pass that issues at a time reads the forward memory.
      - ``a_one_bwd`` in fol_siso_dp, the whole ``dv/tests/siso`` suite
        bit-exact in both builds
+   * - T1
+     - With a slope enabled, the fade loop's slope gain does not scale with
+       the group spacing: FADE_SHIFT 5 with a smoothing shift of 1 is damped
+       at D = 32, P = 4 and diverges at D = 128, P = 4, and g saturates.
+     - high
+     - The slope is off at reset (clamp 0), and the interface specification
+       gives the stable range of ``fade_gain`` and ``fade_shift`` against
+       D + P. The shift is not derived from the profile in hardware.
+     - ``test_fade_group_update_is_smoothed`` in
+       ``dv/tests/model/test_model_track.py``; slope settings in
+       ``dv/tests/fade``
+   * - T2
+     - Narrowing kp and ki while kr stays fixed erodes the stability margin
+       of the third-order carrier loop.
+     - high
+     - The rate shift narrows with the others (kr + 3 per step), so the
+       margin kr + 8 − kp − ki stays 8 at the reset values. The clamp of the
+       rate integrator resets to 64.
+     - ``test_carrier_loop_narrows`` in the model tests, bit-exact
+       ``dv/tests/sync``, ``doppler_rate_max`` in ``dv/tests/top``
+   * - T3
+     - A large smoothing shift with the slope on leaves the fade loop
+       undamped, and above 13 the estimate is never corrected.
+     - medium
+     - The specification limits ``fade_gain`` to 0 to 3 with a slope. With
+       the slope off the loop is first order and stable for every shift.
+     - ``test_fade_group_update_is_smoothed``
+   * - T4
+     - The decoder's max* table is not rescaled for LLRs in quarter steps.
+     - medium
+     - Software loads the table for metrics in half quarter-steps (the link
+       measurements use 5, 4, 4, 3, 2, 2, 2, 1). The reset value of
+       ``MAXSTAR`` and the table range belong to the decoder.
+     - ``make link-fixed`` with ``--llr-unit 4``
+   * - T5
+     - Floor shifts in the fade update leave a dead zone, so a slope of −1
+       or a small gain offset is never corrected.
+     - low
+     - Both shifts of the group update round to nearest.
+     - bit-exact ``dv/tests/fade``, ``test_fade_estimate_noiseless_level``
+   * - T6
+     - The rule for the loop steps was given twice, once as bits of
+       sym_cnt, and the two disagree for eight symbols.
+     - low
+     - One rule, two comparisons of sym_cnt against 136 and 264.
+     - ``test_carrier_loop_narrows``
+   * - T7
+     - The reset value of ``LLR_SCALE_MAX`` was stated twice and one
+       reading gives 0, which zeroes every LLR.
+     - low
+     - It resets to 96.
+     - ``test_reset_settings_match_header``, the register reset tests
+   * - T8
+     - G, not the accumulator, clips at 4,095 when the mean term passes 64,
+       which a strongly positive pilot pattern at the q clamp can reach.
+     - low
+     - No change. It needs interpolants near four times the nominal level,
+       where the matched-filter history saturates first.
+     - none
+   * - T9
+     - With a slope, G is compared with h (P − 1)/2 symbols after its
+       centre, so a ramp leaves a lag.
+     - low
+     - No change while the slope is off at reset. The specification states
+       the lag.
+     - none
+   * - T10
+     - With P of 1 or 2 the group estimate carries data ISI of up to 27°
+       that does not fall with SNR.
+     - low
+     - Edge pilots are used only with smoothing (``fade_gain`` above 0),
+       and the specification asks for a shift of 2 or more with such
+       profiles. The reset shift of 3 averages the error over groups.
+     - ``test_single_pilot_groups_update_the_estimate``

@@ -31,7 +31,7 @@ module fol_fade
   localparam int PROD_W = FADE_GAIN_W + IQ_W;
   localparam int SUM_W = PROD_W + 1;
   localparam int NORM_W = FADE_ACC_W + FADE_RECIP_W + 1;
-  localparam int DIFF_W = FADE_GAIN_W + 2;
+  localparam int DIFF_W = FADE_GAIN_W + 3;
 
   typedef logic signed [FADE_GAIN_W-1:0] gain_t;
   typedef logic signed [FADE_ACC_W-1:0] acc_t;
@@ -259,44 +259,61 @@ module fol_fade
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 7: interior symbols and their signs
+  // Cycle 7: known symbols and their neighbours
   // ---------------------------------------------------------------------------
 
-  logic lead_interior;
+  logic lead_known;
   logic is_pilot;
   logic [3:0] pilot_idx;
-  logic pilot_interior;
   logic [DATA_W+POS_W-1:0] data_end;
 
-  assign lead_interior = sym_r >= SYM_W'(FADE_LEAD_FIRST) && sym_r <= SYM_W'(FADE_LEAD_SEED);
+  assign lead_known = sym_r >= SYM_W'(FADE_LEAD_FIRST) && sym_r <= SYM_W'(FADE_LEAD_SEED);
   assign pilot_idx = 4'(pos_rem - POS_W'(prof_d_r));
   assign data_end = (DATA_W + POS_W)'(seg_quo + 1'b1) * (DATA_W + POS_W)'(prof_d_r);
   assign is_pilot = sym_r >= SYM_W'(FADE_FIRST_DATA) && pos_rem >= POS_W'(prof_d_r) &&
       data_end < (DATA_W + POS_W)'(coded_r);
-  assign pilot_interior = is_pilot && prof_p_r >= 5'd3 && pilot_idx != 4'd0 &&
-      5'(pilot_idx) <= prof_p_r - 5'd2;
 
-  logic interior_r;
+  // Without smoothing only interior pilots are used, because the unknown data
+  // neighbour of an edge pilot would turn g by up to 14 degrees at any SNR
+  logic every_pilot;
+  logic pilot_used;
+  logic [4:0] pilot_count;
+
+  assign every_pilot = i_cfg.fade_slope_max[FADE_GAIN_LSB+:4] != 4'd0;
+  assign pilot_used = is_pilot &&
+      (every_pilot || (pilot_idx != 4'd0 && 5'(pilot_idx) + 5'd2 <= prof_p_r));
+  assign pilot_count = every_pilot ? 5'(pilot_idx) + 5'd1 : 5'(pilot_idx);
+
+  logic known_r;
   logic group_end_r;
-  logic [3:0] count_r;
+  logic [FADE_COUNT_W-1:0] count_r;
   logic sign_neg_r;
-  logic [1:0] edge_r;
+  logic signed [2:0] edge_r;
 
   // Known signs around the strobe: {next, own, previous}, 1 for -1
   logic [2:0] signs;
+  logic next_known;
+  logic prev_known;
+  logic signed [2:0] next_term;
+  logic signed [2:0] prev_term;
 
-  assign signs = lead_interior ? lead_bits_r : {
+  assign signs = lead_known ? lead_bits_r : {
     pilot_pat_r[4'(pilot_idx+1'b1)], pilot_pat_r[pilot_idx], pilot_pat_r[4'(pilot_idx-1'b1)]
   };
 
+  // A data neighbour of a pilot is unknown and counts as 0
+  assign next_known = lead_known || 5'(pilot_idx) + 5'd1 < prof_p_r;
+  assign prev_known = lead_known || pilot_idx != 4'd0;
+  assign next_term = !next_known ? 3'sd0 : signs[2] ? -3'sd1 : 3'sd1;
+  assign prev_term = !prev_known ? 3'sd0 : signs[0] ? -3'sd1 : 3'sd1;
+
   always_ff @(posedge i_clk) begin
     if (cyc_r == CYC_CLASS) begin
-      interior_r  <= strobe_r && (lead_interior || pilot_interior);
-      group_end_r <= strobe_r && pilot_interior && 5'(pilot_idx) == prof_p_r - 5'd2;
-      count_r     <= lead_interior ? 4'(sym_r) : pilot_idx;
-      sign_neg_r  <= signs[1];
-      // e/2 = (p(next) - p(previous)) / 2, coded as {nonzero, negative}
-      edge_r      <= {signs[2] != signs[0], signs[2] && !signs[0]};
+      known_r <= strobe_r && (lead_known || pilot_used);
+      group_end_r <= strobe_r && pilot_used && pilot_count + (every_pilot ? 5'd0 : 5'd2) == prof_p_r;
+      count_r <= lead_known ? FADE_COUNT_W'(sym_r) : FADE_COUNT_W'(pilot_count);
+      sign_neg_r <= signs[1];
+      edge_r <= next_term - prev_term;
     end
   end
 
@@ -315,35 +332,37 @@ module fol_fade
     return acc_t'(sum);
   endfunction
 
+  // Neighbour term e * q / 4: (e / 2) * (q >> 1) for even e, e * (q >> 2) for odd e
+  function automatic logic signed [FADE_ACC_W+1:0] edge_term(input q_t q,
+                                                             input logic signed [2:0] e);
+    logic signed [FADE_ACC_W+1:0] half;
+    logic signed [FADE_ACC_W+1:0] quarter;
+    half    = (FADE_ACC_W + 2)'(q >>> 1);
+    quarter = (FADE_ACC_W + 2)'(q >>> 2);
+    case (e)
+      3'sd1:   return quarter;
+      3'sd2:   return half;
+      -3'sd1:  return -quarter;
+      -3'sd2:  return -half;
+      default: return '0;
+    endcase
+  endfunction
+
   logic signed [FADE_ACC_W+1:0] own_re;
   logic signed [FADE_ACC_W+1:0] own_im;
-  logic signed [FADE_ACC_W+1:0] half_re;
-  logic signed [FADE_ACC_W+1:0] half_im;
   logic signed [FADE_ACC_W+1:0] term_re;
   logic signed [FADE_ACC_W+1:0] term_im;
 
-  always_comb begin
-    own_re  = sign_neg_r ? -(FADE_ACC_W + 2)'(q_re_r) : (FADE_ACC_W + 2)'(q_re_r);
-    own_im  = sign_neg_r ? -(FADE_ACC_W + 2)'(q_im_r) : (FADE_ACC_W + 2)'(q_im_r);
-    half_re = (FADE_ACC_W + 2)'(q_re_r >>> 1);
-    half_im = (FADE_ACC_W + 2)'(q_im_r >>> 1);
-    if (!edge_r[1]) begin
-      term_re = own_re;
-      term_im = own_im;
-    end else if (!edge_r[0]) begin
-      term_re = own_re + half_im;
-      term_im = own_im - half_re;
-    end else begin
-      term_re = own_re - half_im;
-      term_im = own_im + half_re;
-    end
-  end
+  assign own_re  = sign_neg_r ? -(FADE_ACC_W + 2)'(q_re_r) : (FADE_ACC_W + 2)'(q_re_r);
+  assign own_im  = sign_neg_r ? -(FADE_ACC_W + 2)'(q_im_r) : (FADE_ACC_W + 2)'(q_im_r);
+  assign term_re = own_re + edge_term(q_im_r, edge_r);
+  assign term_im = own_im - edge_term(q_re_r, edge_r);
 
   fade_acc_t acc_new_r;
 
   always_ff @(posedge i_clk) begin
     if (cyc_r == CYC_ACC) begin
-      if (interior_r) begin
+      if (known_r) begin
         acc_new_r.re <= acc_add(state_r.acc.re, term_re);
         acc_new_r.im <= acc_add(state_r.acc.im, term_im);
       end else begin
@@ -379,7 +398,7 @@ module fol_fade
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 10: estimate update along the line
+  // Cycle 10: estimate update along the line, smoothed at a group end
   // ---------------------------------------------------------------------------
 
   function automatic gain_t gain_step(input gain_t gain,
@@ -394,13 +413,21 @@ module fol_fade
     return gain_t'(sum);
   endfunction
 
+  // Shift right with rounding to nearest, so small residuals still move the estimate
+  function automatic logic signed [DIFF_W-1:0] round_shift(input logic signed [DIFF_W-1:0] value,
+                                                           input logic [3:0] shift);
+    logic signed [DIFF_W-1:0] half;
+    half = DIFF_W'((17'd1 << shift) >> 1);
+    return (value + half) >>> shift;
+  endfunction
+
   function automatic logic signed [FADE_SLOPE_W-1:0] slope_update(
       input logic signed [FADE_SLOPE_W-1:0] slope, input gain_t group, input gain_t predicted,
       input logic [3:0] shift, input logic [FADE_SLOPE_W-2:0] limit);
     logic signed [DIFF_W-1:0] diff;
     logic signed [DIFF_W-1:0] sum;
     logic signed [DIFF_W-1:0] bound;
-    diff  = (DIFF_W'(group) - DIFF_W'(predicted)) >>> shift;
+    diff  = round_shift(DIFF_W'(group) - DIFF_W'(predicted), shift);
     sum   = diff + DIFF_W'(slope);
     bound = $signed(DIFF_W'(limit));
     if (sum > bound) begin
@@ -411,11 +438,29 @@ module fol_fade
     return FADE_SLOPE_W'(sum);
   endfunction
 
+  function automatic gain_t gain_smooth(input gain_t group, input gain_t predicted,
+                                        input logic [3:0] shift);
+    logic signed [DIFF_W-1:0] diff;
+    logic signed [DIFF_W-1:0] sum;
+    diff = round_shift(DIFF_W'(group) - DIFF_W'(predicted), shift);
+    sum  = DIFF_W'(predicted) + diff;
+    if (sum > DIFF_W'((1 << (FADE_GAIN_W - 1)) - 1)) begin
+      return gain_t'((1 << (FADE_GAIN_W - 1)) - 1);
+    end else if (sum < -DIFF_W'(1 << (FADE_GAIN_W - 1))) begin
+      return gain_t'(-(1 << (FADE_GAIN_W - 1)));
+    end
+    return gain_t'(sum);
+  endfunction
+
+  logic [7:0] slope_max;
+  logic [3:0] smooth_shift;
   logic [FADE_SLOPE_W-2:0] slope_limit;
   fade_gain_t predicted;
 
-  assign slope_limit = (i_cfg.fade_slope_max > 16'(FADE_SLOPE_LIMIT)) ?
-      (FADE_SLOPE_W - 1)'(FADE_SLOPE_LIMIT) : (FADE_SLOPE_W - 1)'(i_cfg.fade_slope_max);
+  assign slope_max = i_cfg.fade_slope_max[FADE_SLOPE_MAX_LSB+:8];
+  assign smooth_shift = i_cfg.fade_slope_max[FADE_GAIN_LSB+:4];
+  assign slope_limit = (slope_max > 8'(FADE_SLOPE_LIMIT)) ? (FADE_SLOPE_W - 1)'(FADE_SLOPE_LIMIT)
+                     : (FADE_SLOPE_W - 1)'(slope_max);
 
   // Register the prediction so the slope update starts from a flop
   always_ff @(posedge i_clk) begin
@@ -429,7 +474,7 @@ module fol_fade
 
   always_comb begin
     state_new = state_r;
-    if (strobe_r && lead_interior) begin
+    if (strobe_r && lead_known) begin
       state_new.gain  = group_r;
       state_new.slope = '0;
       state_new.acc   = (sym_r == SYM_W'(FADE_LEAD_SEED)) ? '0 : acc_new_r;
@@ -439,7 +484,8 @@ module fol_fade
             slope_update(state_r.slope.re, group_r.re, predicted.re, i_cfg.fade_shift, slope_limit);
         state_new.slope.im =
             slope_update(state_r.slope.im, group_r.im, predicted.im, i_cfg.fade_shift, slope_limit);
-        state_new.gain = group_r;
+        state_new.gain.re = gain_smooth(group_r.re, predicted.re, smooth_shift);
+        state_new.gain.im = gain_smooth(group_r.im, predicted.im, smooth_shift);
         state_new.acc = '0;
       end else begin
         state_new.gain = predicted;

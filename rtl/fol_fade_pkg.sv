@@ -15,6 +15,11 @@ package fol_fade_pkg;
   localparam int FADE_NORM_SHIFT = 6;
   localparam int FADE_UNIT_GAIN = 1024;
   localparam int FADE_SLOPE_LIMIT = 63;
+  localparam int FADE_COUNT_W = 5;
+
+  // Fields of fade_slope_max
+  localparam int FADE_SLOPE_MAX_LSB = 0;
+  localparam int FADE_GAIN_LSB = 8;
 
   // Strobe schedule after detection
   localparam int FADE_LEAD_FIRST = 1;
@@ -44,24 +49,26 @@ package fol_fade_pkg;
     fade_acc_t   acc;
   } fade_state_t;
 
-  // Reciprocal round(4096 / n) of the interior-symbol count
-  function automatic logic [FADE_RECIP_W-1:0] fade_recip(input logic [3:0] count);
+  // Reciprocal round(4096 / n) of the known-symbol count
+  function automatic logic [FADE_RECIP_W-1:0] fade_recip(input logic [FADE_COUNT_W-1:0] count);
     logic [FADE_RECIP_W-1:0] value;
     case (count)
-      4'd1: value = 13'd4096;
-      4'd2: value = 13'd2048;
-      4'd3: value = 13'd1365;
-      4'd4: value = 13'd1024;
-      4'd5: value = 13'd819;
-      4'd6: value = 13'd683;
-      4'd7: value = 13'd585;
-      4'd8: value = 13'd512;
-      4'd9: value = 13'd455;
-      4'd10: value = 13'd410;
-      4'd11: value = 13'd372;
-      4'd12: value = 13'd341;
-      4'd13: value = 13'd315;
-      4'd14: value = 13'd293;
+      5'd1: value = 13'd4096;
+      5'd2: value = 13'd2048;
+      5'd3: value = 13'd1365;
+      5'd4: value = 13'd1024;
+      5'd5: value = 13'd819;
+      5'd6: value = 13'd683;
+      5'd7: value = 13'd585;
+      5'd8: value = 13'd512;
+      5'd9: value = 13'd455;
+      5'd10: value = 13'd410;
+      5'd11: value = 13'd372;
+      5'd12: value = 13'd341;
+      5'd13: value = 13'd315;
+      5'd14: value = 13'd293;
+      5'd15: value = 13'd273;
+      5'd16: value = 13'd256;
       default: value = 13'd0;
     endcase
     return value;

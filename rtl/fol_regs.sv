@@ -366,6 +366,16 @@ module fol_regs
     rw_reset.ring_size = RING_SIZE_W'(1);
     rw_reset.comp_log2 = COMP_LOG2_W'(1);
     rw_reset.shadow    = PROF_DEFAULT;
+    rw_reset.carrier_kp       = 4'd4;
+    rw_reset.carrier_ki       = 4'd10;
+    rw_reset.carrier_kr       = 4'd14;
+    rw_reset.timing_kp        = 4'd6;
+    rw_reset.timing_ki        = 4'd10;
+    rw_reset.doppler_rate_max = 16'd64;
+    rw_reset.fade_shift       = 4'd10;
+    rw_reset.fade_slope_max   = 16'h0300;
+    rw_reset.snr_shift        = 4'd6;
+    rw_reset.llr_scale_max    = 8'd96;
   end
 
   always_ff @(posedge i_clk) begin

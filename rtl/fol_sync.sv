@@ -121,11 +121,32 @@ module fol_sync
   logic signed [TIM_TERM_W+1:0] pos_sum;
   sync_state_t state_upd;
 
+  // Narrow the carrier loop as the burst goes on
+  logic [1:0] loop_step;
+  logic [3:0] carrier_kp;
+  logic [3:0] carrier_ki;
+  logic [4:0] carrier_kr;
+  logic [3:0] carrier_ki_r;
+
+  always_comb begin
+    if (in_r.rec.common.sym_cnt >= SYM_W'(LOOP_FIRST_ERR + LOOP_NARROW_TWO)) begin
+      loop_step = 2'd2;
+    end else if (in_r.rec.common.sym_cnt >= SYM_W'(LOOP_FIRST_ERR + LOOP_NARROW_ONE)) begin
+      loop_step = 2'd1;
+    end else begin
+      loop_step = 2'd0;
+    end
+  end
+
+  assign carrier_kp = gain_add(i_cfg.carrier_kp, 3'(loop_step));
+  assign carrier_ki = gain_add(i_cfg.carrier_ki, {loop_step, 1'b0});
+  assign carrier_kr = 5'(i_cfg.carrier_kr) + 5'(loop_step) + 5'({loop_step, 1'b0});
+
   assign ec = in_r.rec.common.err_carrier;
   assign et = in_r.rec.common.err_timing;
   assign ec_phase = RATE_TERM_W'(ec) <<< 14;
-  assign rate_term = ec_phase >>> i_cfg.carrier_kr;
-  assign phase_term = ec_phase >>> i_cfg.carrier_kp;
+  assign rate_term = ec_phase >>> carrier_kr;
+  assign phase_term = ec_phase >>> carrier_kp;
   assign rate_sum = (RATE_TERM_W + 1)'(state_in.rate) + (RATE_TERM_W + 1)'(rate_term);
   assign rate_max = (i_cfg.doppler_rate_max > 16'(RATE_LIMIT)) ? (RATE_TERM_W + 1)'(RATE_LIMIT)
                   : $signed(
@@ -176,6 +197,12 @@ module fol_sync
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (cyc_r == '0) begin
+      carrier_ki_r <= carrier_ki;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Cycle 1: frequency update and table lookup
   // ---------------------------------------------------------------------------
@@ -188,7 +215,7 @@ module fol_sync
   logic [TRIG_W-2:0] near;
   logic [TRIG_W-2:0] far;
 
-  assign freq_term = (FREQ_TERM_W'(err_carrier_r) <<< 22) >>> i_cfg.carrier_ki;
+  assign freq_term = (FREQ_TERM_W'(err_carrier_r) <<< 22) >>> carrier_ki_r;
   assign freq_sum = (FREQ_TERM_W + 2)'(state_r.freq) + (FREQ_TERM_W + 2)'(freq_term) +
       (FREQ_TERM_W + 2)'(state_r.rate);
 

@@ -17,6 +17,12 @@ package fol_sync_pkg;
   localparam int FARROW_SIXTH = 2731;
   localparam int FARROW_SIXTH_SHIFT = 20;
 
+  // Carrier loop narrowing, in symbols after the first error term
+  localparam int LOOP_FIRST_ERR = 8;
+  localparam int LOOP_NARROW_ONE = 128;
+  localparam int LOOP_NARROW_TWO = 256;
+  localparam int LOOP_SHIFT_MAX = 15;
+
   typedef struct packed {
     logic signed [DROT_W-1:0] re;
     logic signed [DROT_W-1:0] im;
@@ -107,6 +113,13 @@ package fol_sync_pkg;
       default: value = 14'd0;
     endcase
     return value;
+  endfunction
+
+  // Add a narrowing step to a loop shift, saturating at the largest shift
+  function automatic logic [3:0] gain_add(input logic [3:0] shift, input logic [2:0] step);
+    logic [4:0] sum;
+    sum = 5'(shift) + 5'(step);
+    return (sum > 5'(LOOP_SHIFT_MAX)) ? 4'(LOOP_SHIFT_MAX) : sum[3:0];
   endfunction
 
 endpackage

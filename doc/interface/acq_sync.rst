@@ -64,7 +64,7 @@ Registers used
      - commit point and lead check, from the profile a detection would capture
    * - ``carrier_kp``, ``carrier_ki``, ``carrier_kr``
      - 0 to 15
-     - carrier loop shifts
+     - carrier loop shifts at the start of a burst
    * - ``timing_kp``, ``timing_ki``
      - 0 to 15
      - timing loop shifts
@@ -432,17 +432,36 @@ slot it sets ``interp_cnt``, ``interp_strobe``, ``interp``, ``freq_est`` and
 below are taken in this order.
 
 **1. Loop update.** When ``err_valid`` is 1, with ec = ``err_carrier``,
-et = ``err_timing`` and R = min(``doppler_rate_max``, 2047):
+et = ``err_timing``, R = min(``doppler_rate_max``, 2047) and the carrier
+shifts of this sample
 
-- ``rate = clamp(rate + ((ec·2^14) >> carrier_kr), −R, R)``
-- ``freq = sat_28(freq + ((ec·2^22) >> carrier_ki) + rate)``, with the new
-  rate
-- ``phase = (phase + ((ec·2^14) >> carrier_kp)) mod 2^24``
+- ``kp = min(carrier_kp + n, 15)``, ``ki = min(carrier_ki + 2·n, 15)`` and
+  ``kr = carrier_kr + 3·n``, where n is 0 while ``sym_cnt`` (as read) is
+  below 136, 1 from 136 to 263 and 2 from 264 on,
+
+the state is updated as follows:
+
+- ``rate = clamp(rate + ((ec·2^14) >> kr), −R, R)``
+- ``freq = sat_28(freq + ((ec·2^22) >> ki) + rate)``, with the new rate
+- ``phase = (phase + ((ec·2^14) >> kp)) mod 2^24``
 - ``trate = sat_12(trate + ((et·2^10) >> timing_ki))``
 - ``pos = clamp(pos + ((et·2^10) >> timing_kp), 0, 2^20 − 1)``
 
 and ``err_valid`` is cleared in the record. When ``err_valid`` is 0 the
 state is unchanged by this step.
+
+The registers set the loop for pull-in, while the frequency error left by
+acquisition (up to about 0.006 cycle per symbol at Es/N0 = 3 dB) is removed.
+fol_mf writes its first error term at strobe 8, so n steps up 128 and 256
+symbols later. Each step narrows the proportional path by a factor of two
+and the integral path by four, which keeps the damping, and moves the rate
+path by eight, which keeps its margin against the other two. The loop is
+third order and stays stable while kr + 8 > kp + ki, which the reset values
+(4, 10, 14) meet by 8 at every step. The clamp R bounds how far the rate
+integrator walks on noise, so keep it near the largest drift you expect.
+The reset value of 64 allows 2·64·2^-32 cycle per symbol². A drift above R
+is still followed by the second-order part of the loop, with a phase lag of
+about drift/2^(1 − ki) cycle.
 
 **2. Derotation.** With ``idx = phase[23:16]``, ``c = COS(idx)`` and
 ``s = SIN(idx)``, where ``COS(i) = round(16383·cos(2πi/256))`` and

@@ -140,29 +140,33 @@ x = ``interp[k]`` as received:
    premultiplied with the updated g.
 
 **Strobe update.** Let v = x rotated by index r (table above) and
-``q = clamp((v + 64) >> 7, −63, 63)`` for each part. The strobe is an
-interior symbol when its own sign and both neighbours' signs are known from
-a pattern:
+``q = clamp((v + 64) >> 7, −63, 63)`` for each part. The strobe is a known
+symbol that the estimate uses in two cases:
 
-- strobes 1 to 8 are interior lead symbols. The lead index is
+- strobes 1 to 8 are lead symbols. The lead index is
   l = LEAD_LEN − 10 + s, the signs are c = lead(l) and
   e = lead(l + 1) − lead(l − 1), and the count is n = s;
-- from strobe 10 on, j = s − 10 is split as above. The strobe is an
-  interior pilot when pos >= D, (seg + 1)·D < N and the pilot index
-  i = pos − D lies in 1 to P − 2. Then c = pilot(i),
-  e = pilot(i + 1) − pilot(i − 1) and n = i;
-- every other strobe is not interior.
+- from strobe 10 on, j = s − 10 is split as above. The strobe is a group
+  pilot when pos >= D and (seg + 1)·D < N, that is a pilot of a group that
+  data symbols follow. With the pilot index i = pos − D, c = pilot(i),
+  e = nb(i + 1) − nb(i − 1) and n = i + 1, where nb(x) is pilot(x) for
+  0 <= x <= P − 1 and 0 otherwise. A data neighbour is unknown, so it
+  counts as 0. When ``fade_gain`` is 0, only the interior pilots
+  (1 <= i <= P − 2) are group pilots, with n = i, and the last of them
+  (i = P − 2) ends the group.
 
-At an interior strobe the correlation with the pilot waveform, whose
-neighbour terms are approximated by a quarter of the main term, is added:
+Every other strobe leaves the accumulator alone. At a known symbol the
+correlation with the pilot waveform, whose neighbour terms are approximated
+by a quarter of the main term, is added:
 
-``a_re = sat_12(a_re + c·q_re + (e/2)·(q_im >> 1))``
+``a_re = sat_12(a_re + c·q_re + t(e, q_im))``
 
-``a_im = sat_12(a_im + c·q_im − (e/2)·(q_re >> 1))``
+``a_im = sat_12(a_im + c·q_im − t(e, q_re))``
 
-where e/2 is −1, 0 or +1. The group estimate of the n interior symbols so
-far is ``G = sat_13((a·RECIP(n) + 32) >> 6)`` per part, with
-RECIP(n) = round(4096/n):
+where e is −2 to 2, ``t(e, v) = (e/2)·(v >> 1)`` for even e and
+``t(e, v) = e·(v >> 2)`` for odd e. The group estimate of the n known symbols so far is
+``G = sat_13((a·RECIP(n) + 32) >> 6)`` per part, with RECIP(n) =
+round(4096/n):
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +186,8 @@ RECIP(n) = round(4096/n):
      - 12
      - 13
      - 14
+     - 15
+     - 16
    * - RECIP(n)
      - 4096
      - 2048
@@ -197,31 +203,39 @@ RECIP(n) = round(4096/n):
      - 341
      - 315
      - 293
+     - 273
+     - 256
 
-The estimate then moves as follows, after the accumulation:
+The estimate then moves as follows, after the accumulation, with
+``rnd(v, k) = (v + (2^k >> 1)) >> k`` (rounding to nearest):
 
 - strobe 0: nothing changes;
 - strobes 1 to 8: g = G and slope = 0, so the lead samples are compensated
   with the running lead estimate. At strobe 8 the accumulator is cleared
   after use, and G seeds the estimate;
 - from strobe 9 on, the prediction is ``h = sat_13(g + slope)`` per part.
-  At an interior pilot with i = P − 2, the last interior symbol of the
-  group, ``slope = clamp(slope + ((G − h) >> fade_shift), −Smax, Smax)``,
-  g = G and the accumulator is cleared, with
-  ``Smax = min(fade_slope_max, 63)``. At every other strobe g = h.
+  At the group pilot that ends a group, with the residual r = G − h,
+  ``slope = clamp(slope + rnd(r, fade_shift), −Smax, Smax)``,
+  ``g = sat_13(h + rnd(r, fade_gain))`` and the accumulator is cleared. At
+  every other strobe g = h.
 
-The slope update is the line through the two most recent group estimates
-when the group spacing D + P equals 2^fade_shift symbols, and a smoothed
-version of it otherwise. Set ``fade_shift`` to the nearest power of two of
-D + P. The line is drawn on the real and imaginary parts, so it follows a
-fade well while the estimate turns by less than about 0.3 rad from one
-group to the next. A faster rotation, such as a residual frequency offset
-of 0.002 cycle per symbol at a spacing of 64 symbols, leaves phase errors of
-several tenths of a radian, and the carrier loop of fol_sync must remove it.
-Until the first pilot group ends, the estimate stays on the lead estimate
-with a slope of 0. With ``fade_slope_max`` = 0, g is held constant between
-pilot groups. Profiles with P below 3 have no interior pilot symbols, so g
-stays on the lead estimate.
+``fade_gain`` is bits 11:8 and ``Smax = min(fade_slope_max[7:0], 63)`` is
+taken from bits 7:0 of ``fade_slope_max``. The reset value (``fade_gain`` = 3,
+Smax = 0) holds g constant between pilot groups and moves it an eighth of the
+way to each new group estimate. This averages the group estimates of about
+eight groups, which keeps the cost of the stage in AWGN small while g still
+follows a fade whose coherence time is long against the group spacing.
+
+With Smax above 0 the stage extrapolates along a slope. The pair
+(``fade_gain``, ``fade_shift``) then forms a second-order loop over the
+groups, and you must keep it stable and damped: use ``fade_gain`` 0 to 3 and
+``fade_shift`` at least ceil(log2(D + P)) + 1 + 2·``fade_gain``. G is the
+mean over the group, centred about (P − 1)/2 symbols before the strobe that
+updates g, so a ramp leaves h that far behind. Profiles with P of 1 or 2 see
+data neighbours on both sides of most pilots, which turns their group
+estimates by up to 27° at any SNR. Use ``fade_gain`` of 2 or more with them.
+With ``fade_gain`` = 0 these profiles have no group pilots. P = 0 never
+updates g after the lead.
 
 A gain estimate of exactly 0 + 0j, which is what the idle slice holds until
 strobe 1, is replaced by 1024 + 0j in step 1, so those interpolants pass
@@ -278,36 +292,43 @@ from the record, before this symbol's own update:
 
 - ``I = min(floor(2^20/amp), 65535)`` when amp > 0, else 0;
 - ``V = max(16·pow − amp², 1)``;
-- ``M1 = min(floor(amp·2^15/V), 65535)`` when amp > 0, else 0;
-- ``M2 = (C·I) >> 8``, where C = ``llr_scale_max`` (1/4 LLR units), or 255
-  when the register is 0;
+- ``M1 = min(floor(amp·2^17/V), 65535)`` when amp > 0, else 0;
+- ``M2 = (C·I) >> 8``, where C = ``llr_scale_max``, or 255 when the register
+  is 0;
 - ``M = min(M1, M2)``.
 
-M is the LLR per unit of y with 12 fraction bits. M1 alone would give
-L = 2·amp_y·y/var_y, and M2 caps the nominal symbol amplitude at C/4 LLR.
-For spilled symbols the token then carries:
+The output LLRs count steps of 1/4 LLR. M is the number of steps per unit of
+y with 12 fraction bits. M1 alone would give 4·L with L = 2·amp_y·y/var_y,
+and M2 caps the nominal symbol amplitude at C/4 steps. For spilled symbols
+the token then carries:
 
-- ``llr = clamp((y·M + 2048) >> 12, −31, 31)``;
+- ``llr = clamp((y·M + 2048) >> 12, −31, 31)``, in steps;
 - ``llr_scale = min((M·amp + 2048) >> 12, 255)``, the nominal symbol
-  amplitude in 1/4 LLR units;
-- ``snr_est = min((M1·amp) >> 7, 65535)``, amp_y²/var_y of y with 8
+  amplitude in quarter steps;
+- ``snr_est = min((M1·amp) >> 9, 65535)``, amp_y²/var_y of y with 8
   fraction bits;
 - ``isi_w = (llr_scale·29 + 1024) >> 11``.
 
+The quarter-LLR step keeps the channel LLRs fine enough for the fixed-point
+decoder near BER 1e-4, where the nominal amplitude is only 3 to 4 LLR. The
+decoder is indifferent to a common scale of its metrics, except for its max*
+table, which must be loaded for metrics in half steps of 1/4 LLR. snr_est
+saturates at about 21 dB.
+
 ``isi_w`` is the ISI weight W of the decoder's branch metric
-L(n)·p(n) + W·p(n)·p(n−2) + A(n)·α(n), in its metric units (half an LLR
-step). It is 0.057·llr_scale/4 rounded, the ISI term of section 3.3.1 of the
-thesis (R2/R0 = 0.057) taken at the nominal amplitude in LLR units. It is
-never negative and reaches 4 at most.
+L(n)·p(n) + W·p(n)·p(n−2) + A(n)·α(n), in its metric units (half a step).
+It is 0.057·llr_scale/4 rounded, the ISI term of section 3.3.1 of the
+thesis (R2/R0 = 0.057) taken at the nominal amplitude in steps. It is never
+negative and reaches 4 at most.
 
 The cap is there because the metric weighs W against the clipped L. At
-Es/N0 = 20 dB the uncapped nominal LLR is near 400, and a W built from it
-(about 23 metric units) outweighs the clipped L = 31 in every symbol whose
-neighbours p(n−2) and p(n+2) are both opposite to p(n), so the inner
-trellis would prefer the wrong sign. With the cap, the nominal amplitude
-stays inside the 6-bit range and W follows the capped scale. Set
-``llr_scale_max`` to 96 (24 LLR). Symbols above the cap then clip only when
-noise pushes them there, and W is 1.
+Es/N0 = 20 dB the uncapped nominal amplitude is near 1,600 steps, and a W
+built from it outweighs the clipped L = 31 in every symbol whose neighbours
+p(n−2) and p(n+2) are both opposite to p(n), so the inner trellis would
+prefer the wrong sign. With the cap, the nominal amplitude stays inside the
+6-bit range and W follows the capped scale. The reset value of
+``llr_scale_max`` is 96 (24 steps, reached from Es/N0 of about 1.8 dB on).
+Symbols above the cap then clip only when noise pushes them there, and W is 1.
 
 **Statistics update.** At every output strobe (s >= 6), after the LLR, with
 ``k = s − 5``, ``sh = min(snr_shift, floor(log2(k)))`` and the rounding term
@@ -458,14 +479,17 @@ Registers used
      - 0 to 15
      - final averaging shift of the SNR statistics
    * - ``llr_scale_max``
-     - unsigned, 1/4 LLR
+     - unsigned, quarter steps
      - cap C of the nominal symbol amplitude, 0 means 255
    * - ``fade_shift``
      - 0 to 15
-     - slope gain, log2 of the pilot-group spacing
-   * - ``fade_slope_max``
+     - slope gain shift at a group end
+   * - ``fade_slope_max[7:0]``
      - unsigned
-     - slope clamp (values above 63 act as 63)
+     - slope clamp Smax (values above 63 act as 63)
+   * - ``fade_slope_max[11:8]``
+     - 0 to 15
+     - ``fade_gain``, smoothing shift of g at a group end
    * - profile ``k``, ``d``, ``p``, ``lead_len``, ``lead_pat``, ``pilot_pat``
      -
      - burst layout of the captured profile

@@ -136,32 +136,33 @@ the offset shown plus 4·n, except for the profile copies.
    * - 0x04C
      - ``LOOP_GAIN``
      - RW
-     - 0
+     - 0x00A6_0EA4
      - loop gain shifts, see below
    * - 0x050
      - ``DOPPLER_RATE_MAX``
      - RW
-     - 0
+     - 64
      - ``doppler_rate_max``, bits 15:0
    * - 0x054
      - ``FADE_SHIFT``
      - RW
-     - 0
+     - 10
      - ``fade_shift``, bits 3:0
    * - 0x058
      - ``FADE_SLOPE_MAX``
      - RW
-     - 0
-     - ``fade_slope_max``, bits 15:0
+     - 0x300
+     - ``fade_slope_max``, bits 15:0 (slope clamp in 7:0, ``fade_gain``
+       in 11:8)
    * - 0x05C
      - ``SNR_SHIFT``
      - RW
-     - 0
+     - 6
      - ``snr_shift``, bits 3:0
    * - 0x060
      - ``LLR_SCALE_MAX``
      - RW
-     - 0
+     - 96
      - ``llr_scale_max``, bits 7:0
    * - 0x064
      - ``MAXSTAR``
@@ -562,12 +563,15 @@ Front-end settings and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each setting drives the ``cfg_t`` field named in the register map. Its
-meaning is given in the section of the unit that uses it. The tables and
-settings reset to 0, so you must load them before enabling the block.
+meaning is given in the section of the unit that uses it. The loop, fade and
+LLR settings (``LOOP_GAIN`` to ``LLR_SCALE_MAX``) reset to the settings
+that the link measurements on the model were made with. The tables and the
+other settings reset to 0, so you must load them before enabling the block.
 
 ``LOOP_GAIN`` holds five 4-bit fields: ``carrier_kp`` in bits 3:0,
 ``carrier_ki`` in bits 7:4, ``carrier_kr`` in bits 11:8, ``timing_kp`` in
-bits 19:16 and ``timing_ki`` in bits 23:20.
+bits 19:16 and ``timing_ki`` in bits 23:20. They reset to 4, 10, 14, 6 and
+10.
 
 ``ACQ_REF[n]`` holds reference samples k = 4n to 4n+3, one byte each, sample
 4n in bits 7:0. In the byte of sample k, bits 3:0 are ``acq_ref[k][0]``

@@ -78,6 +78,24 @@ INTERP_ONE = 1 << 19
 # Configuration, record and token
 # ---------------------------------------------------------------------------
 
+# Tracking settings at reset
+CARRIER_KP = 4
+CARRIER_KI = 10
+CARRIER_KR = 14
+TIMING_KP = 6
+TIMING_KI = 10
+DOPPLER_RATE_MAX = 64
+FADE_SHIFT = 10
+FADE_GAIN = 3
+FADE_SLOPE_MAX = FADE_GAIN << 8
+SNR_SHIFT = 6
+LLR_SCALE_MAX = 96
+
+# Carrier loop narrowing, in symbols after the first error term
+LOOP_FIRST_ERR = 8
+LOOP_NARROW = (128, 256)
+
+
 def default_acq_ref(preamble=tx.DEFAULT_PREAMBLE):
     return gmsk.acq_reference(tx.pattern_signs(preamble, tx.PREAMBLE_LEN))
 
@@ -98,16 +116,16 @@ class Config:
     acq_thr: int = 64
     noise_shift: int = 6
     mf_coef: list = field(default_factory=gmsk.mf_table)
-    carrier_kp: int = 4
-    carrier_ki: int = 10
-    carrier_kr: int = 14
-    timing_kp: int = 6
-    timing_ki: int = 10
-    doppler_rate_max: int = 64
-    fade_shift: int = 5
-    fade_slope_max: int = 8
-    snr_shift: int = 4
-    llr_scale_max: int = 96
+    carrier_kp: int = CARRIER_KP
+    carrier_ki: int = CARRIER_KI
+    carrier_kr: int = CARRIER_KR
+    timing_kp: int = TIMING_KP
+    timing_ki: int = TIMING_KI
+    doppler_rate_max: int = DOPPLER_RATE_MAX
+    fade_shift: int = FADE_SHIFT
+    fade_slope_max: int = FADE_SLOPE_MAX
+    snr_shift: int = SNR_SHIFT
+    llr_scale_max: int = LLR_SCALE_MAX
     prof: list = field(default_factory=lambda: [[tx.DEFAULT_PROFILE, tx.DEFAULT_PROFILE]
                                                  for _ in range(8)])
     prof_cur: list = field(default_factory=lambda: [0] * 8)
@@ -123,11 +141,13 @@ class Config:
 
 
 def reset_config(fade_en=True):
-    """cfg_t after reset: tables and settings 0, every profile copy the default profile."""
+    """cfg_t after reset: every profile copy the default profile.
+
+    The loop, fade and LLR settings reset to the defaults above, the
+    tables and the other settings to 0.
+    """
     return Config(enable=0, ch_enable=[0] * NUM_CH, preamble=0, acq_ref=[(0, 0)] * 64, acq_thr=0,
-                  noise_shift=0, mf_coef=[0] * 16, carrier_kp=0, carrier_ki=0, carrier_kr=0,
-                  timing_kp=0, timing_ki=0, doppler_rate_max=0, fade_shift=0, fade_slope_max=0,
-                  snr_shift=0, llr_scale_max=0, fade_en=fade_en)
+                  noise_shift=0, mf_coef=[0] * 16, fade_en=fade_en)
 
 
 def profile_words(profile):
@@ -471,6 +491,11 @@ def farrow(s0, s1, s2, s3, mu):
     return sat(16 * s1 + ((v1 * mu * 2731 + (1 << 19)) >> 20), 16)
 
 
+def loop_step(sym_cnt):
+    """Narrowing steps of the carrier loop at a symbol count."""
+    return sum(sym_cnt >= LOOP_FIRST_ERR + length for length in LOOP_NARROW)
+
+
 def sync_step(tok, cfg):
     """fol_sync on one token; returns the outgoing token."""
     cleared = dict(interp_cnt=0, interp_strobe=0, interp=[(0, 0), (0, 0)], freq_est=0, timing_est=0)
@@ -487,9 +512,13 @@ def sync_step(tok, cfg):
     if common["err_valid"]:
         ec, et = common["err_carrier"], common["err_timing"]
         limit = min(cfg.doppler_rate_max, 2047)
-        st["rate"] = clamp(st["rate"] + ((ec << 14) >> cfg.carrier_kr), -limit, limit)
-        st["freq"] = sat(st["freq"] + ((ec << 22) >> cfg.carrier_ki) + st["rate"], 28)
-        st["phase"] = (st["phase"] + ((ec << 14) >> cfg.carrier_kp)) % (1 << 24)
+        step = loop_step(common["sym_cnt"])
+        kp = min(cfg.carrier_kp + step, 15)
+        ki = min(cfg.carrier_ki + 2 * step, 15)
+        kr = cfg.carrier_kr + 3 * step
+        st["rate"] = clamp(st["rate"] + ((ec << 14) >> kr), -limit, limit)
+        st["freq"] = sat(st["freq"] + ((ec << 22) >> ki) + st["rate"], 28)
+        st["phase"] = (st["phase"] + ((ec << 14) >> kp)) % (1 << 24)
         st["trate"] = sat(st["trate"] + ((et << 10) >> cfg.timing_ki), 12)
         st["pos"] = clamp(st["pos"] + ((et << 10) >> cfg.timing_kp), 0, (1 << 20) - 1)
         common["err_valid"] = 0
@@ -554,7 +583,7 @@ MF_SLICE = Layout(192, [
     ("d_prev2", 0, 0, False),
 ])
 
-RECIP = [0, 4096, 2048, 1365, 1024, 819, 683, 585, 512, 455, 410, 372, 341, 315, 293]
+RECIP = [0, 4096, 2048, 1365, 1024, 819, 683, 585, 512, 455, 410, 372, 341, 315, 293, 273, 256]
 
 
 def pattern_sign(pattern, index):
@@ -592,21 +621,50 @@ def _with_slice(view, base, width, word):
 # Fade compensation
 # ---------------------------------------------------------------------------
 
-def _fade_interior(s, profile):
-    """(c, e, n) of an interior strobe, or None."""
-    n_total = profile.n
+def _fade_known(s, profile, every_pilot=True):
+    """(c, e, n, last) of a strobe on a known symbol that the estimate uses, or None.
+
+    Lead strobes 1 to 8 and the pilots of a group that data follow: every
+    pilot, or only the interior ones (1 to P - 2) when every_pilot is false.
+    A data neighbour of a pilot is unknown and counts as 0 in e.
+    """
     if 1 <= s <= 8:
         lead = profile.lead_len - 10 + s
         c = pattern_sign(profile.lead_pat, lead)
         e = pattern_sign(profile.lead_pat, lead + 1) - pattern_sign(profile.lead_pat, lead - 1)
-        return c, e, s
+        return c, e, s, False
     if s >= 10:
         is_pilot, index, seg = spilled_position(s - 10, profile)
-        if is_pilot and (seg + 1) * profile.d < n_total and 1 <= index <= profile.p - 2:
+        if is_pilot and (seg + 1) * profile.d < profile.n:
+            if not every_pilot:
+                if not 1 <= index <= profile.p - 2:
+                    return None
+                c = pattern_sign(profile.pilot_pat, index)
+                e = pattern_sign(profile.pilot_pat, index + 1) - pattern_sign(profile.pilot_pat, index - 1)
+                return c, e, index, index == profile.p - 2
             c = pattern_sign(profile.pilot_pat, index)
-            e = pattern_sign(profile.pilot_pat, index + 1) - pattern_sign(profile.pilot_pat, index - 1)
-            return c, e, index
+            after = pattern_sign(profile.pilot_pat, index + 1) if index + 1 < profile.p else 0
+            before = pattern_sign(profile.pilot_pat, index - 1) if index > 0 else 0
+            return c, after - before, index + 1, index == profile.p - 1
     return None
+
+
+def edge_term(e, q):
+    """Neighbour term e*q/4 of the pilot waveform, e from -2 to 2."""
+    return (e // 2) * (q >> 1) if e % 2 == 0 else e * (q >> 2)
+
+
+def fade_gain(cfg):
+    return (cfg.fade_slope_max >> 8) & 0xF
+
+
+def fade_slope_limit(cfg):
+    return min(cfg.fade_slope_max & 0xFF, 63)
+
+
+def round_shift(value, shift):
+    """value / 2^shift rounded to nearest, halves up."""
+    return (value + ((1 << shift) >> 1)) >> shift
 
 
 def fade_step(tok, cfg):
@@ -634,17 +692,16 @@ def fade_step(tok, cfg):
         if not (tok.interp_strobe >> k) & 1:
             continue
 
-        # Accumulate an interior pattern symbol
+        # Correlate a known symbol
         v_re, v_im = rotate(x_re, x_im, r)
         q_re = clamp((v_re + 64) >> 7, -63, 63)
         q_im = clamp((v_im + 64) >> 7, -63, 63)
-        interior = _fade_interior(s, profile)
+        known = _fade_known(s, profile, fade_gain(cfg) > 0)
         big_g = None
-        if interior is not None:
-            c, e, n = interior
-            half_e = e // 2
-            st["acc_re"] = sat(st["acc_re"] + c * q_re + half_e * (q_im >> 1), 12)
-            st["acc_im"] = sat(st["acc_im"] + c * q_im - half_e * (q_re >> 1), 12)
+        if known is not None:
+            c, e, n, _ = known
+            st["acc_re"] = sat(st["acc_re"] + c * q_re + edge_term(e, q_im), 12)
+            st["acc_im"] = sat(st["acc_im"] + c * q_im - edge_term(e, q_re), 12)
             big_g = (sat((st["acc_re"] * RECIP[n] + 32) >> 6, 13),
                      sat((st["acc_im"] * RECIP[n] + 32) >> 6, 13))
 
@@ -659,11 +716,14 @@ def fade_step(tok, cfg):
         else:
             h_re = sat(st["g_re"] + st["slope_re"], 13)
             h_im = sat(st["g_im"] + st["slope_im"], 13)
-            if interior is not None and s >= 10 and interior[2] == profile.p - 2:
-                limit = min(cfg.fade_slope_max, 63)
-                st["slope_re"] = clamp(st["slope_re"] + ((big_g[0] - h_re) >> cfg.fade_shift), -limit, limit)
-                st["slope_im"] = clamp(st["slope_im"] + ((big_g[1] - h_im) >> cfg.fade_shift), -limit, limit)
-                st["g_re"], st["g_im"] = big_g
+            if known is not None and known[3]:
+                limit = fade_slope_limit(cfg)
+                gain = fade_gain(cfg)
+                r_re, r_im = big_g[0] - h_re, big_g[1] - h_im
+                st["slope_re"] = clamp(st["slope_re"] + round_shift(r_re, cfg.fade_shift), -limit, limit)
+                st["slope_im"] = clamp(st["slope_im"] + round_shift(r_im, cfg.fade_shift), -limit, limit)
+                st["g_re"] = sat(h_re + round_shift(r_re, gain), 13)
+                st["g_im"] = sat(h_im + round_shift(r_im, gain), 13)
                 st["acc_re"] = st["acc_im"] = 0
             else:
                 st["g_re"], st["g_im"] = h_re, h_im
@@ -688,7 +748,7 @@ def mf_scale(amp, pow_, cfg):
     """I, M1 and M from the SNR statistics as read."""
     inverse = min((1 << 20) // amp, 65535) if amp > 0 else 0
     variance = max(16 * pow_ - amp * amp, 1)
-    m1 = min((amp << 15) // variance, 65535) if amp > 0 else 0
+    m1 = min((amp << 17) // variance, 65535) if amp > 0 else 0
     cap = cfg.llr_scale_max if cfg.llr_scale_max else 255
     m2 = (cap * inverse) >> 8
     return inverse, m1, min(m1, m2)
@@ -757,7 +817,7 @@ def _mf_output(s, window, st, common, profile, cfg, out, extra):
         llr_scale = min((m * amp + 2048) >> 12, 255)
         out.update(sym_valid=1, sym_idx=s - 14, sym_last=int(last),
                    llr=clamp((y * m + 2048) >> 12, -31, 31), llr_scale=llr_scale,
-                   snr_est=min((m1 * amp) >> 7, 65535), isi_w=(llr_scale * 29 + 1024) >> 11)
+                   snr_est=min((m1 * amp) >> 9, 65535), isi_w=(llr_scale * 29 + 1024) >> 11)
 
     # Update the statistics
     shift = min(cfg.snr_shift, (s - 5).bit_length() - 1)
