@@ -71,6 +71,15 @@ mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --python $(abspath $(PYTHON))
 	$(PYTHON) dv/mutants/equiv/equiv.py
 
+# Load tests at the real sample rate, outside CI
+.PHONY: load load-mixed
+
+load:
+	$(PYTHON) dv/load/run.py full
+
+load-mixed:
+	$(PYTHON) dv/load/run.py mixed
+
 # SymbiYosys proofs of the correctness properties
 .PHONY: formal
 

@@ -1,0 +1,23 @@
+"""Reduced load test: every channel sends 64-bit bursts back to back."""
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "load"))
+
+import run  # noqa: E402
+
+
+@pytest.mark.xfail(strict=True, reason="acquisition misses a burst that follows the previous one with the minimum "
+                   "guard, and with the queue and the pending slots full some jobs complete as decoded without "
+                   "a fetch, carrying the previous job's result")
+def test_load_ci():
+    failures, report = run.run("ci", workers=min(4, os.cpu_count() or 2))
+    for line in report:
+        print(f"load: {line}", flush=True)
+    for line in failures[:20]:
+        print(f"load: FAIL {line}", flush=True)
+    assert not failures, f"{len(failures)} failures, first: " + "; ".join(failures[:5])
