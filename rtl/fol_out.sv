@@ -117,6 +117,7 @@ module fol_out
   logic        [                1:0] data_b_nxt;
   logic                              data_err_r;
   logic                              data_err_nxt;
+  logic                              data_err_now;
   logic                              comp_err_r;
   logic                              comp_err_nxt;
 
@@ -158,13 +159,16 @@ module fol_out
     status_rec.status                     = 8'(res_r.status);
   end
 
+  // The last data response can arrive in the cycle the entry is formed
+  assign data_err_now = data_err_r || (b_fire && b_err && state_r != OUT_COMP);
+
   always_comb begin
     comp_entry                                     = '0;
     comp_entry.slot                                = slot_r;
     comp_entry.seq                                 = res_r.seq;
     comp_entry.ch                                  = 8'(res_r.ch);
     comp_entry.phase                               = phase_r;
-    comp_entry.reserved_flags[COMP_FLAG_WRITE_ERR] = data_err_r;
+    comp_entry.reserved_flags[COMP_FLAG_WRITE_ERR] = data_err_now;
     comp_entry.status                              = res_r.status;
   end
 

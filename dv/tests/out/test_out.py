@@ -112,6 +112,7 @@ class Bench:
         self.comp_log2 = comp_log2
         self.stall = stall
         self.err_rate = err_rate
+        self.err_kinds = set()
         self.cycle = 0
         self.mem = {}
         self.expected = {}
@@ -341,7 +342,7 @@ class Bench:
 
     def commit_burst(self, burst):
         job = self.current
-        err = self.rng.random() < self.err_rate
+        err = self.rng.random() < self.err_rate or burst["kind"] in self.err_kinds
         if burst["kind"] == "comp":
             job.comp_err = err
         elif err:
@@ -465,6 +466,21 @@ async def out_slverr(dut):
     checked = bench.check_memory()
     dut._log.info("out_slverr: %d jobs with errors (%d on the entry), %d bytes compared",
                   errors, comp_errors, checked)
+
+
+@cocotb.test()
+async def out_status_errors(dut):
+    """SLVERR on every status record, with and without payload: WRITE_ERROR in each entry."""
+    bench = await start(dut, seed=17, comp_log2=3, stall=0.2)
+    bench.auto_tail = 0.05
+    bench.err_kinds = {"status"}
+    rng = random.Random(9)
+    jobs = [random_job(rng, seq) for seq in range(16)]
+    bench.jobs_in.extend(jobs)
+    await bench.run_until(len(jobs), 20000)
+    bench.check_jobs()
+    checked = bench.check_memory()
+    dut._log.info("out_status_errors: %d jobs, %d bytes compared", len(jobs), checked)
 
 
 @cocotb.test()
