@@ -297,8 +297,9 @@ window and L is the last window. The forward pass runs one window ahead, so
 it streams behind the loader while the warm-up waits for its window. The
 warm-up over the last window would repeat the last window's own backward
 pass step for step, so the engine runs that pass first and goes straight on
-into window L-1 with its metrics. An outer half therefore costs about 6
-cycles per step, less 2 cycles for every step of the last window. The
+into window L-1 with its metrics. Only windows 1 to L-1 are covered by a
+warm-up, so an outer half costs about 6 cycles per step, less 2 cycles for
+every step of the first and of the last window (400 cycles at K = 64). The
 loader of window w+2 starts when B(w) has issued, which adds about 4 cycles
 a window.
 
