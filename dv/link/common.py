@@ -1,6 +1,8 @@
 """Link measurement common code."""
 
 import argparse
+import hashlib
+import json
 import math
 import multiprocessing
 import os
@@ -19,6 +21,10 @@ from model import burst, channel, decoder, decoder_batch, float_rx, frontend  # 
 LEVEL = 512.0
 BER_TARGET = 1e-4
 MIN_ERRORS = 100
+
+# Bit errors cluster in failed bursts (tens at K = 64, hundreds at K = 1,024), so
+# a point also needs a few failed bursts before its BER means anything.
+MIN_BURST_ERRORS = 5
 
 # Interleaver coefficients by K; 365 and 522 give the widest spread at N = 2,088
 # among QPPs whose quadratic term is not N/2.
@@ -181,7 +187,17 @@ def count_decoded(counts, infos, decisions, profile):
         counts.burst_errors += int(errors > 0)
 
 
-def run_float(task, rng, counts):
+def decode_variants(task, bursts, missed, infos, spilled, extra=None):
+    """Counts of every decoder variant (a max* table or none) on the same spilled bursts."""
+    results = {}
+    for name, table in task["tables"].items():
+        counts = Counts(bursts=bursts, missed=missed, burst_errors=missed, **(extra or {}))
+        count_decoded(counts, infos, decode_fixed(task["profile"], spilled, table), task["profile"])
+        results[name] = counts
+    return results
+
+
+def run_float(task, rng):
     profile = task["profile"]
     esn0_db = esn0_of(task["ebn0"], profile)
     infos, llrs, weights, states = [], [], [], []
@@ -197,11 +213,12 @@ def run_float(task, rng, counts):
                       start_state=states[0], gen0=profile.gen0, gen1=profile.gen1, f1=profile.f1, f2=profile.f2,
                       iter_limit=profile.iter_limit, isi_w=0)
     result = decoder_batch.float_decode_batch(job, np.array(llrs), np.array(weights), start_state=states)
-    counts.bursts += task["count"]
+    counts = Counts(bursts=task["count"])
     count_decoded(counts, infos, result.decisions[:, :profile.k], profile)
+    return {"float": counts}
 
 
-def run_fixed(task, rng, counts):
+def run_fixed(task, rng):
     profile = task["profile"]
 
     # Detection is given, so verification must pass
@@ -212,23 +229,20 @@ def run_fixed(task, rng, counts):
         bst = burst.random_burst(rng, profile)
         _, i_val, q_val = ideal_samples(bst, esn0_db, rng)
         done = ideal_fixed_job(cfg, profile, i_val, q_val)
-        counts.bursts += 1
-        if done is None:
-            counts.missed += 1
-            counts.burst_errors += 1
-            continue
-        infos.append(bst.info)
-        spilled.append(done)
-    count_decoded(counts, infos, decode_fixed(profile, spilled, task["table"]), profile)
+        if done is not None:
+            infos.append(bst.info)
+            spilled.append(done)
+    return decode_variants(task, task["count"], task["count"] - len(spilled), infos, spilled)
 
 
-def run_sync(task, rng, counts):
+def run_sync(task, rng):
     """The whole front end on one channel per burst, from a clean search."""
     profile = task["profile"]
     cfg = link_config(profile, task["fade_en"], task["config"])
     esn0_db = esn0_of(task["ebn0"], profile)
     rate_max = 2.0 * min(cfg.doppler_rate_max, 2047) / 2 ** 32
     infos, spilled = [], []
+    extra = dict(false_jobs=0, model_errors=0, messages=[])
     for _ in range(task["count"]):
         bst = burst.random_burst(rng, profile)
         impairments = channel.random_impairments(rng, max_freq=task["max_freq"], max_rate=rate_max,
@@ -236,38 +250,29 @@ def run_sync(task, rng, counts):
         total = int(impairments.delay) + 2 * len(bst.alpha) + 32
         samples, _ = channel.receive(bst, total, impairments, rng)
         i_val, q_val = burst.quantize_iq(samples, LEVEL)
-        counts.bursts += 1
         try:
             run = frontend.run_channel(0, list(zip(i_val.tolist(), q_val.tolist())), cfg)
         except Exception as exc:
-            counts.model_errors += 1
-            counts.missed += 1
-            counts.burst_errors += 1
-            counts.messages.append(f"front-end model error: {type(exc).__name__}: {exc}")
+            extra["model_errors"] += 1
+            extra["messages"].append(f"front-end model error: {type(exc).__name__}: {exc}")
             continue
         good = [b for b in run.bursts if aligned(b, bst)]
-        counts.false_jobs += len(run.bursts) - len(good)
-        if not good:
-            counts.missed += 1
-            counts.burst_errors += 1
-            continue
-        infos.append(bst.info)
-        spilled.append(good[0])
-    count_decoded(counts, infos, decode_fixed(profile, spilled, task["table"]), profile)
+        extra["false_jobs"] += len(run.bursts) - len(good)
+        if good:
+            infos.append(bst.info)
+            spilled.append(good[0])
+    return decode_variants(task, task["count"], task["count"] - len(spilled), infos, spilled, extra)
 
 
 RECEIVERS = {"float": run_float, "fixed": run_fixed, "sync": run_sync}
 
 
 def run_task(task):
-    counts = Counts()
     rng = np.random.default_rng(task["seed"])
     try:
-        RECEIVERS[task["receiver"]](task, rng, counts)
+        return RECEIVERS[task["receiver"]](task, rng)
     except Exception:
-        counts.model_errors += 1
-        counts.messages.append(traceback.format_exc())
-    return counts
+        return {None: Counts(bursts=task["count"], model_errors=1, messages=[traceback.format_exc()])}
 
 
 # Sweeps
@@ -277,7 +282,7 @@ class Runner:
     def __init__(self, jobs, seed):
         self.jobs = jobs
         self.seed = seed
-        self.serial = 0
+        self.issued = {}
         self.pool = multiprocessing.get_context("fork").Pool(jobs)
         self.started = time.time()
 
@@ -286,98 +291,156 @@ class Runner:
         self.pool.join()
 
     def run(self, base, chunks, chunk):
+        """Counts by variant over chunks tasks of chunk bursts each.
+
+        Seeds follow the burst length, Eb/N0 and Doppler spread, so every
+        receiver and build sees the same bursts and noise at a point.
+        """
+        stream = (base["profile"].k, int(round(1000 * base["ebn0"])), int(round(1e6 * (base.get("doppler") or 0))))
         tasks = []
         for _ in range(chunks):
-            self.serial += 1
-            tasks.append(dict(base, count=chunk, seed=[self.seed, self.serial]))
-        total = Counts()
-        for counts in self.pool.imap_unordered(run_task, tasks):
-            total.add(counts)
+            index = self.issued.get(stream, 0)
+            self.issued[stream] = index + 1
+            tasks.append(dict(base, count=chunk, seed=[self.seed, *stream, chunk, index]))
+        total = {}
+        for result in self.pool.imap_unordered(run_task, tasks):
+            for name, counts in result.items():
+                total.setdefault(name, Counts()).add(counts)
+        messages = [message for counts in total.values() for message in counts.messages]
+        for message in dict.fromkeys(messages):
+            print(f"  error: {message.strip()}", flush=True)
+        for counts in total.values():
+            counts.messages = []
+        if None in total:
+            raise RuntimeError("a worker failed, see the error above")
         return total
 
-    def point(self, base, chunk, min_bursts, max_bursts, min_errors=MIN_ERRORS):
-        """Run one Eb/N0 point until it has min_errors bit errors and min_bursts bursts."""
-        total = Counts()
+    def restart(self):
+        """Start every seed stream again, for a new receiver."""
+        self.issued = {}
+
+    def point(self, base, chunk, min_bursts, max_bursts, needed):
+        """Run one Eb/N0 point until every needed variant has its errors.
+
+        A point stops short when the errors would need more than three times
+        the bits of a point at the target BER, because it lies too far below
+        the target to be worth completing. Rounds at most triple the bursts,
+        so a point with few errors early does not overshoot.
+        """
+        total = {}
         chunks = self.jobs
+        bit_limit = 3 * MIN_ERRORS / BER_TARGET
+        burst_limit = min(max_bursts, math.ceil(bit_limit / base["profile"].k))
         while True:
-            total.add(self.run(base, chunks, chunk))
-            for message in dict.fromkeys(total.messages):
-                print(f"  error: {message.strip()}", flush=True)
-            total.messages = []
-            if total.model_errors or total.bursts >= max_bursts:
+            for name, counts in self.run(base, chunks, chunk).items():
+                total.setdefault(name, Counts()).add(counts)
+            bursts = next(iter(total.values())).bursts
+            short = [total[name] for name in needed if not enough(total[name])]
+            if bursts >= burst_limit or (not short and bursts >= min_bursts):
                 break
-            if total.bit_errors >= min_errors and total.bursts >= min_bursts:
-                break
-            per_burst = max(total.bit_errors, 1) / total.bursts
-            wanted = max(min_bursts - total.bursts, 1.1 * (min_errors - total.bit_errors) / per_burst)
-            wanted = min(wanted, max_bursts - total.bursts)
+            wanted = min_bursts - bursts
+            for counts in short:
+                per_burst = max(counts.bit_errors, 1) / counts.bursts
+                per_burst_error = max(counts.burst_errors - counts.missed, 1) / counts.bursts
+                wanted = max(wanted, 1.1 * (MIN_ERRORS - counts.bit_errors) / per_burst,
+                             1.1 * (MIN_BURST_ERRORS - counts.burst_errors + counts.missed) / per_burst_error)
+            wanted = min(wanted, 2 * bursts, burst_limit - bursts)
             chunks = max(1, math.ceil(wanted / chunk / self.jobs)) * self.jobs
         return total
+
+
+def enough(counts):
+    """A point has the bit errors the target asks for and enough failed bursts to trust them."""
+    return counts.bit_errors >= MIN_ERRORS and counts.burst_errors - counts.missed >= MIN_BURST_ERRORS
 
 
 @dataclass
 class Point:
     ebn0: float
     esn0: float
-    counts: Counts
+    counts: dict
 
 
-def report_point(label, point):
-    c = point.counts
-    print(f"  {label}: Eb/N0 {point.ebn0:6.2f} dB (Es/N0 {point.esn0:6.2f} dB)  bursts {c.bursts:6d}  "
-          f"bit errors {c.bit_errors:6d}/{c.bits:9d}  BER {c.ber:9.3e}  BLER {c.bler:8.3e}  missed {c.missed}",
-          flush=True)
+def report_point(point, variants):
+    for name in variants:
+        c = point.counts[name]
+        print(f"  {name:8s} Eb/N0 {point.ebn0:6.2f} dB (Es/N0 {point.esn0:6.2f} dB)  bursts {c.bursts:6d}  "
+              f"bit errors {c.bit_errors:6d}/{c.bits:9d}  BER {c.ber:9.3e}  BLER {c.bler:8.3e}  "
+              f"missed {c.missed}", flush=True)
 
 
-def crossing(points, target=BER_TARGET):
+def complete(point, name):
+    return enough(point.counts[name])
+
+
+def bracket(points, name, target=BER_TARGET):
+    """The two complete points around BER target for one variant (the highest pair), or None."""
+    ordered = sorted((p for p in points if complete(p, name)), key=lambda p: p.ebn0)
+    pairs = [(low, high) for low, high in zip(ordered, ordered[1:])
+             if low.counts[name].ber >= target > high.counts[name].ber]
+    return pairs[-1] if pairs else None
+
+
+def crossing(points, name, target=BER_TARGET):
     """Eb/N0 where log BER falls through target, between the two points around it."""
-    ordered = sorted(points, key=lambda p: p.ebn0)
-    for low, high in zip(ordered, ordered[1:]):
-        if low.counts.ber >= target > high.counts.ber:
-            if high.counts.bit_errors == 0:
-                return high.ebn0
-            span = math.log10(low.counts.ber) - math.log10(high.counts.ber)
-            return low.ebn0 + (math.log10(low.counts.ber) - math.log10(target)) / span * (high.ebn0 - low.ebn0)
-    return None
+    pair = bracket(points, name, target)
+    if pair is None:
+        return None
+    low, high = pair
+    low_log, high_log = math.log10(low.counts[name].ber), math.log10(high.counts[name].ber)
+    return low.ebn0 + (low_log - math.log10(target)) / (low_log - high_log) * (high.ebn0 - low.ebn0)
 
 
-def next_ebn0(points, step, target=BER_TARGET):
-    """Next point: a secant step to just past the predicted crossing, or a plain step."""
+def proposal(points, name, step, target=BER_TARGET):
+    """Next Eb/N0 for one variant.
+
+    Below every point when all are under the target. Otherwise a secant step
+    from the two highest points above the target, to just past the predicted
+    crossing when the top point is near the target and a little short of it
+    when not, because the waterfall steepens and a point under the target
+    costs the most bits. It is kept short of any point that fell under the
+    target too fast to collect its errors.
+    """
     ordered = sorted(points, key=lambda p: p.ebn0)
-    above = [p for p in ordered if p.counts.ber >= target]
-    below = [p for p in ordered if p.counts.ber < target]
+    above = [p for p in ordered if p.counts[name].ber >= target]
     if not above:
         return ordered[0].ebn0 - step
     top = above[-1]
-    if below:
-        return None
-    if len(above) >= 2 and above[-2].counts.ber > top.counts.ber > 0:
-        slope = (math.log10(top.counts.ber) - math.log10(above[-2].counts.ber)) / (top.ebn0 - above[-2].ebn0)
-        predicted = top.ebn0 + (math.log10(target) - math.log10(top.counts.ber)) / slope
-        return round(min(max(predicted + 0.05, top.ebn0 + 0.1), top.ebn0 + 2 * step), 2)
-    return top.ebn0 + step
+    higher = [p for p in ordered if p.ebn0 > top.ebn0]
+    if len(above) >= 2 and above[-2].counts[name].ber > top.counts[name].ber:
+        previous = above[-2]
+        slope = (math.log10(top.counts[name].ber) - math.log10(previous.counts[name].ber)) / (top.ebn0 - previous.ebn0)
+        predicted = top.ebn0 + (math.log10(target) - math.log10(top.counts[name].ber)) / slope
+        margin = 0.03 if top.counts[name].ber < 3 * target else -0.1
+        guess = min(max(predicted + margin, top.ebn0 + 0.05), top.ebn0 + 2 * step)
+    else:
+        guess = top.ebn0 + step
+    if higher:
+        guess = min(guess, (top.ebn0 + higher[0].ebn0) / 2)
+    return round(guess, 2)
 
 
-def sweep(runner, label, base, start, step, chunk, min_bursts, max_bursts, max_points=12):
-    """Points around BER 1e-4 and the interpolated Eb/N0 there (None if not bracketed)."""
+def sweep(runner, base, variants, start, step, chunk, min_bursts, max_bursts, max_points=16):
+    """Points around BER 1e-4 for every variant, and the Eb/N0 of each there."""
     points = []
     ebn0 = start
-    while ebn0 is not None and len(points) < max_points:
-        counts = runner.point(dict(base, ebn0=ebn0), chunk, min_bursts, max_bursts)
+    runner.restart()
+    while len(points) < max_points:
+        needed = [name for name in variants if bracket(points, name) is None]
+        if not needed:
+            break
+        if points:
+            ebn0 = min(proposal(points, name, step) for name in needed)
+            if any(abs(ebn0 - p.ebn0) < 0.01 for p in points):
+                break
+        counts = runner.point(dict(base, ebn0=ebn0), chunk, min_bursts, max_bursts, needed)
         point = Point(ebn0, esn0_of(ebn0, base["profile"]), counts)
         points.append(point)
-        report_point(label, point)
-        if counts.model_errors:
-            break
-        ebn0 = next_ebn0(points, step)
-    return points, crossing(points)
+        report_point(point, variants)
+    return points, {name: crossing(points, name) for name in variants}
 
 
-def short_points(points):
-    """Points that stopped before MIN_ERRORS bit errors."""
-    return [p for p in points if p.counts.bit_errors < MIN_ERRORS]
-
-
+# Command line and stored results
 def add_common_arguments(parser):
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="worker processes")
     parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
@@ -388,41 +451,70 @@ def add_common_arguments(parser):
                         help="change a burst profile field, for example --profile p=8")
     parser.add_argument("--llr-unit", type=float, default=1.0,
                         help="LLR steps per natural LLR unit, which sets the max* table")
+    parser.add_argument("--chunk", type=int, help="bursts per worker task")
 
 
 def builds(args):
     return ["default", "lean"] if args.build == "both" else [args.build]
 
 
-def build_table(build, args):
-    return maxstar_table(args.llr_unit) if build == "default" else None
+def build_tables(args):
+    """Decoder tables by build: the max* table in the default build, none in the lean one."""
+    return {build: maxstar_table(args.llr_unit) if build == "default" else None for build in builds(args)}
 
 
 def header(title, args):
     print(f"{title}: jobs {args.jobs}, seed {args.seed}, builds {', '.join(builds(args))}", flush=True)
     print(f"max* table of the default build: {maxstar_table(args.llr_unit)}", flush=True)
-
-
-def argument_parser(description):
-    return argparse.ArgumentParser(description=description)
+    if args.set or args.profile:
+        print(f"changes: config {args.set or []}, profile {args.profile or []}", flush=True)
 
 
 def elapsed(runner):
     return f"{time.time() - runner.started:.0f} s"
 
 
+def ideal_key(args, k):
+    """Identifies an ideal-sync result by its settings and the model sources."""
+    digest = hashlib.sha1()
+    for path in sorted((Path(__file__).resolve().parent.parent / "model").glob("*.py")):
+        digest.update(path.read_bytes())
+    return json.dumps([k, args.seed, sorted(args.set or []), sorted(args.profile or []), args.llr_unit,
+                       digest.hexdigest()])
+
+
+def store_file():
+    return Path(os.environ.get("FOL_BUILD_DIR", "build")) / "link" / "ideal_sync.json"
+
+
+def store_ideal(args, k, results):
+    path = store_file()
+    path.parent.mkdir(parents=True, exist_ok=True)
+    stored = json.loads(path.read_text()) if path.exists() else {}
+    stored.setdefault(ideal_key(args, k), {}).update(results)
+    path.write_text(json.dumps(stored, indent=1))
+
+
+def stored_ideal(args, k):
+    path = store_file()
+    if not path.exists():
+        return {}
+    return json.loads(path.read_text()).get(ideal_key(args, k), {})
 
 
 # Verdicts
-def check_points(points, label):
-    """Failures of a sweep: model errors, points short of errors, no crossing."""
+def check_points(points, name, label):
+    """Failures of one variant's sweep: model errors or no bracket of complete points."""
     failures = []
-    if any(p.counts.model_errors for p in points):
+    if any(p.counts[name].model_errors for p in points):
         failures.append(f"{label}: the model raised an error")
-    for p in short_points(points):
-        failures.append(f"{label}: Eb/N0 {p.ebn0:.2f} dB stopped at {p.counts.bit_errors} bit errors")
-    if crossing(points) is None:
-        failures.append(f"{label}: BER 1e-4 not bracketed")
+    if bracket(points, name) is None:
+        failures.append(f"{label}: BER 1e-4 not bracketed by points with {MIN_ERRORS} bit errors "
+                        f"in {MIN_BURST_ERRORS} bursts")
+        for point in points:
+            if not complete(point, name):
+                failures.append(f"{label}: Eb/N0 {point.ebn0:.2f} dB stopped at {point.counts[name].bit_errors} "
+                                f"bit errors")
     return failures
 
 

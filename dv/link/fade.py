@@ -1,5 +1,6 @@
 """Burst error rate in Clarke fading with and without fade compensation."""
 
+import argparse
 import sys
 
 import common
@@ -8,7 +9,7 @@ DOPPLER = [0.001, 0.003, 0.01]
 
 
 def main():
-    parser = common.argument_parser("Burst error rate of both builds in Clarke fading")
+    parser = argparse.ArgumentParser(description="Burst error rate of both builds in Clarke fading")
     common.add_common_arguments(parser)
     parser.add_argument("--k", type=int, default=64, help="information bits per burst")
     parser.add_argument("--ebn0", type=float, default=15.0, help="mean Eb/N0 in dB")
@@ -22,7 +23,8 @@ def main():
     common.header("link-fade", args)
     changes = common.parse_changes(args.set)
     profile = common.link_profile(args.k, **common.parse_changes(args.profile))
-    chunk = 16 if args.k <= 256 else 4
+    tables = common.build_tables(args)
+    chunk = args.chunk or (16 if args.k <= 256 else 4)
     runner = common.Runner(args.jobs, args.seed)
     failures = []
     results = {}
@@ -31,19 +33,18 @@ def main():
               f"{args.bursts} bursts a point", flush=True)
         for doppler in args.doppler or DOPPLER:
             for build in common.builds(args):
+                runner.restart()
                 # The channel takes the spread as a fraction of the sample rate
-                base = dict(receiver="sync", profile=profile, config=changes, table=common.build_table(build, args),
+                base = dict(receiver="sync", profile=profile, config=changes, tables={build: tables[build]},
                             fade_en=build == "default", max_freq=args.max_freq, ebn0=args.ebn0,
                             doppler=doppler / 2)
-                counts = runner.run(base, -(-args.bursts // chunk), chunk)
+                counts = runner.run(base, -(-args.bursts // chunk), chunk)[build]
                 results[doppler, build] = counts
                 print(f"  fd*T {doppler:6.4f}  {build:7s}  bursts {counts.bursts:5d}  burst errors "
                       f"{counts.burst_errors:5d}  BLER {counts.bler:8.3e}  missed {counts.missed:4d}  "
                       f"BER {counts.ber:9.3e}", flush=True)
                 if counts.model_errors:
                     failures.append(f"fd*T {doppler}, {build} build: the model raised an error")
-                for message in dict.fromkeys(counts.messages):
-                    print(f"  error: {message.strip()}", flush=True)
             better = results[doppler, "default"].bler < results[doppler, "lean"].bler
             verdict = "PASS" if better else "MISS"
             print(f"{verdict} fd*T {doppler}: BLER {results[doppler, 'default'].bler:.3e} with fade compensation "

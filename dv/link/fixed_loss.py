@@ -1,17 +1,17 @@
 """Fixed-point loss in AWGN with ideal synchronization."""
 
+import argparse
 import sys
-import time
 
 import common
 
 TARGET_DB = 0.3
-START = {64: 6.0, 1024: 2.5}
-CHUNK = {64: 64, 1024: 8}
+START = {64: 6.0, 1024: 3.0}
+CHUNK = {64: 64, 1024: 16}
 
 
 def main():
-    parser = common.argument_parser("Eb/N0 at BER 1e-4 of the fixed-point and the floating-point receiver")
+    parser = argparse.ArgumentParser(description="Eb/N0 at BER 1e-4 of the fixed-point and the floating-point receiver")
     common.add_common_arguments(parser)
     parser.add_argument("--k", type=int, action="append", help="information bits per burst (64, 1024)")
     parser.add_argument("--start", type=float, help="first Eb/N0 point in dB")
@@ -21,26 +21,33 @@ def main():
     args = parser.parse_args()
     common.header("link-fixed", args)
     changes = common.parse_changes(args.set)
+    tables = common.build_tables(args)
     runner = common.Runner(args.jobs, args.seed)
     failures = []
     try:
         for k in args.k or [1024, 64]:
             profile = common.link_profile(k, **common.parse_changes(args.profile))
             start = START.get(k, 4.0) if args.start is None else args.start
-            base = dict(profile=profile, config=changes, table=None, fade_en=False)
+            chunk = args.chunk or CHUNK.get(k, 16)
+            base = dict(profile=profile, config=changes, tables=tables)
+
+            # Run the floating-point receiver
             print(f"K = {k}: floating-point max-log-MAP receiver", flush=True)
-            points, reference = common.sweep(runner, "float", dict(base, receiver="float"), start, args.step,
-                                             CHUNK.get(k, 16), args.min_bursts, args.max_bursts)
-            failures += common.check_points(points, f"K = {k} float")
-            for build in common.builds(args):
-                table = common.build_table(build, args)
-                print(f"K = {k}: fixed-point receiver, {build} build", flush=True)
-                points, fixed = common.sweep(runner, build, dict(base, receiver="fixed", table=table),
-                                             start, args.step, CHUNK.get(k, 16), args.min_bursts, args.max_bursts)
-                failures += common.check_points(points, f"K = {k} {build}")
-                failures += common.judge(f"K = {k}, {build} build: fixed-point loss", fixed, reference,
+            points, found = common.sweep(runner, dict(base, receiver="float"), ["float"], start, args.step, chunk,
+                                         args.min_bursts, args.max_bursts)
+            failures += common.check_points(points, "float", f"K = {k} float")
+            reference = found["float"]
+
+            # Run the fixed-point receiver, one front end for both decoder tables
+            print(f"K = {k}: fixed-point receiver, {' and '.join(tables)} build", flush=True)
+            points, fixed = common.sweep(runner, dict(base, receiver="fixed"), list(tables), start, args.step,
+                                         chunk, args.min_bursts, args.max_bursts)
+            common.store_ideal(args, k, {name: value for name, value in fixed.items() if value is not None})
+            for build in tables:
+                failures += common.check_points(points, build, f"K = {k} {build}")
+                failures += common.judge(f"K = {k}, {build} build: fixed-point loss", fixed[build], reference,
                                          TARGET_DB)
-                print(f"  elapsed {common.elapsed(runner)}", flush=True)
+            print(f"  elapsed {common.elapsed(runner)}", flush=True)
     finally:
         runner.close()
     return common.finish("link-fixed", failures, runner)

@@ -1,5 +1,6 @@
 """Synchronization loss and missed bursts with the whole front end in the loop."""
 
+import argparse
 import sys
 
 import common
@@ -7,35 +8,43 @@ import common
 TARGET_DB = 0.5
 MISS_LIMIT = 0.01
 MISS_BURSTS = 2000
-CHUNK = {64: 32, 1024: 4}
+CHUNK = {64: 32, 1024: 8}
 
 
-def missed_burst_check(runner, label, base, points, crossing, chunk, bursts):
-    """Missed bursts at the point just below the crossing, topped up to the burst count."""
-    below = [p for p in points if p.ebn0 <= crossing and p.counts.ber >= common.BER_TARGET]
-    if not below:
-        print(f"MISS {label}: no point at or below {crossing:.2f} dB for the missed-burst rate", flush=True)
+def missed_burst_check(runner, label, base, points, name, chunk, bursts):
+    """Missed bursts over the two points around the crossing, topped up at the lower one."""
+    pair = common.bracket(points, name)
+    if pair is None:
+        print(f"MISS {label}: no points around BER 1e-4 for the missed-burst rate", flush=True)
         return [f"{label}: missed-burst rate not measured"]
-    point = max(below, key=lambda p: p.ebn0)
-    counts = point.counts
-    if counts.bursts < bursts:
-        chunks = -(-(bursts - counts.bursts) // chunk)
-        counts.add(runner.run(dict(base, ebn0=point.ebn0), chunks, chunk))
-    rate = counts.miss_rate
-    verdict = "PASS" if rate <= MISS_LIMIT and counts.model_errors == 0 else "MISS"
-    print(f"{verdict} {label}: missed bursts {counts.missed} of {counts.bursts} ({100 * rate:.2f}%) at Eb/N0 "
-          f"{point.ebn0:.2f} dB, {counts.false_jobs} jobs off the first data symbol, target at most "
-          f"{100 * MISS_LIMIT:.0f}%", flush=True)
+    low, high = pair
+    total = common.Counts()
+    total.add(low.counts[name])
+    total.add(high.counts[name])
+    if total.bursts < bursts:
+        chunks = -(-(bursts - total.bursts) // chunk)
+        extra = runner.run(dict(base, ebn0=low.ebn0), chunks, chunk)[name]
+        low.counts[name].add(extra)
+        total.add(extra)
+    for point in pair:
+        counts = point.counts[name]
+        print(f"  {name:8s} Eb/N0 {point.ebn0:6.2f} dB  missed {counts.missed} of {counts.bursts}  "
+              f"jobs off the first data symbol {counts.false_jobs}", flush=True)
+    rate = total.miss_rate
+    verdict = "PASS" if rate <= MISS_LIMIT and total.model_errors == 0 else "MISS"
+    print(f"{verdict} {label}: missed bursts {total.missed} of {total.bursts} ({100 * rate:.2f}%) at Eb/N0 "
+          f"{low.ebn0:.2f} and {high.ebn0:.2f} dB, target at most {100 * MISS_LIMIT:.0f}%", flush=True)
     return [] if verdict == "PASS" else [f"{label}: missed-burst rate {100 * rate:.2f}%"]
 
 
 def main():
-    parser = common.argument_parser("Eb/N0 at BER 1e-4 with acquisition and tracking against ideal synchronization")
+    parser = argparse.ArgumentParser(description="Eb/N0 at BER 1e-4 with acquisition and tracking in the loop "
+                                                 "against ideal synchronization")
     common.add_common_arguments(parser)
     parser.add_argument("--k", type=int, default=1024, help="information bits per burst")
     parser.add_argument("--start", type=float, help="first Eb/N0 point in dB (default: the ideal result)")
     parser.add_argument("--step", type=float, default=0.25, help="Eb/N0 step in dB before the secant steps")
-    parser.add_argument("--ideal", type=float, help="take this Eb/N0 as the ideal-sync result and skip its sweep")
+    parser.add_argument("--ideal", type=float, help="take this Eb/N0 as the ideal-sync result of every build")
     parser.add_argument("--max-freq", type=float, default=common.ACQ_FREQ_RANGE,
                         help="carrier offsets are drawn within plus and minus this, in cycles per symbol")
     parser.add_argument("--miss-bursts", type=int, default=MISS_BURSTS, help="bursts for the missed-burst rate")
@@ -45,34 +54,43 @@ def main():
     common.header("link-sync", args)
     changes = common.parse_changes(args.set)
     profile = common.link_profile(args.k, **common.parse_changes(args.profile))
-    chunk = CHUNK.get(args.k, 8)
+    tables = common.build_tables(args)
+    chunk = args.chunk or CHUNK.get(args.k, 8)
     runner = common.Runner(args.jobs, args.seed)
     failures = []
     try:
-        for build in common.builds(args):
-            table = common.build_table(build, args)
-            base = dict(profile=profile, config=changes, table=table, fade_en=build == "default",
-                        max_freq=args.max_freq)
-            ideal = args.ideal
-            if ideal is None:
-                print(f"K = {args.k}, {build} build: ideal synchronization", flush=True)
-                start = 2.5 if args.start is None else args.start
-                points, ideal = common.sweep(runner, "ideal", dict(base, receiver="fixed"), start, args.step,
-                                             chunk, args.min_bursts, args.max_bursts)
-                failures += common.check_points(points, f"{build} ideal")
-                if ideal is None:
-                    continue
-            print(f"K = {args.k}, {build} build: acquisition and tracking, offsets within +-{args.max_freq} "
+        # Take the ideal-sync result from link-fixed when its settings and model match
+        if args.ideal is not None:
+            ideal = {build: args.ideal for build in tables}
+        else:
+            ideal = common.stored_ideal(args, args.k)
+            missing = [build for build in tables if build not in ideal]
+            if missing:
+                print(f"K = {args.k}: ideal synchronization, {' and '.join(missing)} build", flush=True)
+                start = 3.0 if args.start is None else args.start
+                base = dict(profile=profile, config=changes, tables={b: tables[b] for b in missing}, receiver="fixed")
+                points, found = common.sweep(runner, base, missing, start, args.step, chunk, args.min_bursts,
+                                             args.max_bursts)
+                for build in missing:
+                    failures += common.check_points(points, build, f"{build} ideal")
+                ideal.update(found)
+        for build in tables:
+            print(f"K = {args.k}, {build} build: ideal synchronization at BER 1e-4 {ideal.get(build)} dB", flush=True)
+
+        for build in tables:
+            if ideal.get(build) is None:
+                continue
+            print(f"K = {args.k}, {build} build: acquisition and tracking, carrier offsets within +-{args.max_freq} "
                   f"cycle per symbol", flush=True)
-            start = round(ideal, 1) if args.start is None else args.start
-            sync_base = dict(base, receiver="sync")
-            points, synced = common.sweep(runner, "sync", sync_base, start, args.step, chunk, args.min_bursts,
-                                          args.max_bursts)
-            failures += common.check_points(points, f"{build} sync")
-            failures += common.judge(f"K = {args.k}, {build} build: synchronization loss", synced, ideal, TARGET_DB)
-            if synced is not None:
-                failures += missed_burst_check(runner, f"K = {args.k}, {build} build", sync_base, points, synced,
-                                               chunk, args.miss_bursts)
+            start = round(ideal[build] + 0.1, 1) if args.start is None else args.start
+            base = dict(receiver="sync", profile=profile, config=changes, tables={build: tables[build]},
+                        fade_en=build == "default", max_freq=args.max_freq)
+            points, found = common.sweep(runner, base, [build], start, args.step, chunk, args.min_bursts,
+                                         args.max_bursts)
+            failures += common.check_points(points, build, f"{build} sync")
+            label = f"K = {args.k}, {build} build"
+            failures += common.judge(f"{label}: synchronization loss", found[build], ideal[build], TARGET_DB)
+            failures += missed_burst_check(runner, label, base, points, build, chunk, args.miss_bursts)
             print(f"  elapsed {common.elapsed(runner)}", flush=True)
     finally:
         runner.close()
