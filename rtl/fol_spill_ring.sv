@@ -225,8 +225,10 @@ module fol_spill_ring
             adm_state_r <= ADM_OP;
           end
         end
+        // A return can win the port while admission waits, so wait for the
+        // admission's own access
         ADM_OP: begin
-          if (op_start) begin
+          if (op_start && op_kind == OP_ADMIT) begin
             adm_state_r <= ADM_WAIT;
           end
         end
@@ -443,6 +445,16 @@ module fol_spill_ring
       adm_r.ch
   )])
   else $error("fol_spill_ring: pending slot still occupied after its entry was taken");
+
+  a_admit_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   adm_state_r == ADM_WAIT && op_step_r == 2'd1 |->
+                   op_kind_r == OP_ADMIT && op_ch_r == adm_r.ch)
+  else $error("fol_spill_ring: admission of channel %0d took another access's word", adm_r.ch);
+
+  a_entry_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> o_job.size != '0)
+  else $error("fol_spill_ring: entry of channel %0d without a reservation", o_job.ch);
 
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

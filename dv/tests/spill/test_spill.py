@@ -450,6 +450,33 @@ async def pending_slots_and_drop(dut):
 
 
 @cocotb.test()
+async def admissions_among_returns(dut):
+    """Pending slots admitted while fast ring returns take the ring-state port."""
+    bench = await start(dut, 31, ring_size=1, stall=0.1)
+    bench.return_delay = (1, 4)
+    channels = list(range(60, 84))
+    interleave(bench, [bench.burst(ch, (0, 0)) for ch in channels], gap=1)
+    for _ in range(30):
+        bench.add_slot(None)
+    first_part = len(bench.slots)
+    for _ in range(60):
+        bench.add_slot(None)
+
+    def block(b):
+        b.queue_ready = False
+
+    def unblock(b):
+        b.queue_ready = True
+        b.model.admit_all()
+
+    await bench.run(80000, actions={0: block, first_part: unblock})
+    bench.check_end()
+    got = sorted(b.ch for b in bench.accepted)
+    dut._log.info("%d entries admitted among returns", len(got))
+    assert got == channels, f"entries {got}"
+
+
+@cocotb.test()
 async def channel_resets(dut):
     """Reset in mid-burst, right after the last symbol with responses held, and with a pending job."""
     bench = await start(dut, 24, ring_size=1, stall=0.2)
