@@ -228,8 +228,12 @@ property.
        to the metric range, and the 13-bit sums never wrap
      - smtbmc yices, k-induction of depth 1, unbounded
 
-All five proofs together take about 80 seconds on four cores, most of it in
-``siso_ext``.
+On a shared 8-core machine ``make formal`` took between 70 seconds and three
+and a half minutes on four cores, most of it in ``siso_ext``. As a check of
+the harnesses, ``siso_ext`` fails when the inner branch totals take the a
+priori value, ``ilv_bij`` fails when the checker drops its compare with the
+address written in the previous cycle, and ``jobs_once_jobq`` fails when a
+decoded result takes its number from the head of the order queue.
 
 Extrinsic independence
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -247,7 +251,8 @@ and on the engine tests against the model.
 
 In simulation, ``dv/sva/fol_siso_dp_sva.sv`` is bound into fol_siso_dp. It
 runs three shadow copies of the stage with the a priori input inverted and
-asserts the same equalities on every extrinsic write.
+asserts the same equalities on every extrinsic write. It fires on the fault
+above in the first test of ``dv/tests/siso``.
 
 Interleaver bijection
 ~~~~~~~~~~~~~~~~~~~~~
@@ -290,7 +295,10 @@ taken, as fol_jobq does. It shows that a result is taken only after the
 previous one is published and that each publish is of the latest result
 taken. The spill's part, one placement or drop for every finished burst and
 one admission for every pending entry, is checked in simulation only, by
-``a_one_outcome``, ``a_offer_once`` and ``a_admit_once`` in fol_spill_ring.
+``a_one_outcome``, ``a_offer_once``, ``a_admit_once`` and ``a_admit_read`` in
+fol_spill_ring. The last of them fires when an admission takes the ring-state
+word of a return that won the port, the fault that the load test found and
+that ``admissions_among_returns`` in ``dv/tests/spill`` now covers.
 fol_jobq checks the same order in simulation with ``a_res_once`` and fol_out
 with ``a_take_after_publish`` and ``a_publish_once``.
 
