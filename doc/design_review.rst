@@ -79,23 +79,25 @@ that is not yet in the suite is listed in the README's known issues.
      - high
      - Self-contained 32-byte headers, two profile copies, and commits only
        to the copy no channel holds.
-     - commit tests in ``dv/tests/regs`` and ``profile_commit`` in
-       ``dv/tests/top``
+     - commit tests in ``dv/tests/regs``, ``profile_commit`` and
+       ``profile_commit_at_burst_edges`` in ``dv/tests/top`` (both builds)
    * - R9
      - A job's first iteration reads the previous job's extrinsics and
        decisions and stops early.
      - medium
      - The inner a priori is forced to 0 in iteration 1, and early stop is
        possible from iteration 2 on.
-     - ``same_payload`` in ``dv/tests/top``
+     - ``same_payload`` and ``early_stop_and_limit`` (both builds) in
+       ``dv/tests/top``
    * - R10
      - Ring space of jobs that complete without a fetch is never returned.
      - high
      - A job returns its space in per-channel order when it leaves the
        queue side, fetched or not.
      - ``errors_and_flags`` and ``aborts_everywhere`` in ``dv/tests/jobq``,
-       which check every ring return in order, ``spill_slverr`` in
-       ``dv/tests/top``
+       which check every ring return in order, ``spill_slverr``,
+       ``axi_error_responses`` and ``channel_reset_in_decoder`` in
+       ``dv/tests/top`` (both builds)
    * - R11
      - A burst ending on the cycle its channel is reset escapes the abort
        while waiting for its write responses or in the pending slot.
@@ -103,7 +105,9 @@ that is not yet in the suite is listed in the README's known issues.
      - A reset aborts every job of the channel created before it takes
        effect, wherever the job is.
      - ``channel_resets`` and ``resets_of_pending_entries`` in
-       ``dv/tests/spill``, ``aborts_everywhere`` in ``dv/tests/jobq``
+       ``dv/tests/spill``, ``aborts_everywhere`` in ``dv/tests/jobq``,
+       ``channel_reset_in_burst`` and ``channel_reset_in_decoder`` in
+       ``dv/tests/top`` (both builds, every place but the pending slot)
    * - R12
      - The checker accepts K = 1,032 and coefficient sets whose generator
        emits addresses beyond N.
@@ -118,8 +122,9 @@ that is not yet in the suite is listed in the README's known issues.
      - medium
      - ``i_rst_n`` is also ARESETn of the manager, and a block-only reset
        must follow ``CTRL.QUIESCE`` and ``STATUS.IDLE``.
-     - ``reset_mid_traffic`` in ``dv/tests/top``. The quiesce and
-       block-only reset sequence has no top-level test yet.
+     - ``reset_mid_traffic``, ``reset_mid_traffic_first_cycle``,
+       ``quiesce_then_block_reset`` and ``apb_setup_in_reset`` in
+       ``dv/tests/top`` (both builds)
    * - R14
      - With mixed burst lengths at worst alignment, a channel sending short
        bursts loses bursts while its pending slot waits.
@@ -158,8 +163,8 @@ that is not yet in the suite is listed in the README's known issues.
      - high
      - The CRC starts at 0xFFFF, and the bit order and the absence of a
        final XOR are specified.
-     - ``zero_data_llrs`` in ``dv/tests/top`` (both builds) and the model
-       test of all-zero LLRs
+     - ``zero_data_llrs`` and ``early_stop_and_limit`` in ``dv/tests/top``
+       (both builds) and the model test of all-zero LLRs
    * - S5
      - A new job overtakes its channel's pending job and frees ring space
        that the pending job still needs.
@@ -175,7 +180,8 @@ that is not yet in the suite is listed in the README's known issues.
      - Pending resets use slots that have no sample, and any change of a
        channel's enable requests the same reset.
      - ``reset_tokens`` in ``dv/tests/ingress``, the enable tests in
-       ``dv/tests/regs``
+       ``dv/tests/regs``, the enable changes of ``channel_reset_in_burst``
+       and ``channel_reset_in_decoder`` in ``dv/tests/top``
    * - J1
      - With the result register held, a job that starts decoding takes the
        sequence number of the job at the head of the order queue, which may

@@ -7,7 +7,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
@@ -22,6 +22,8 @@ INIT_CYCLES = 128
 PAGE = 4096
 MEM_SIZE = 1 << 24
 PAYLOAD_FILL = 0xA5
+RESP_SLVERR = 2
+RESP_DECERR = 3
 
 
 class WatchdogExpired(AssertionError):
@@ -74,6 +76,8 @@ class ChannelizerSource:
         self.sent = {}
         self.stall_cycles = 0
         self.dropped_in_reset = 0
+        self.taken_at = {}
+        self.taken = Event()
         self.log = logging.getLogger("cocotb.axis")
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tdata.value = 0
@@ -142,6 +146,8 @@ class ChannelizerSource:
                     self.stall_cycles += 1
                 dut.s_axis_tvalid.value = 0
                 self.sent[ch] += 1
+                self.taken_at[ch] = now_cycles()
+                self.taken.set()
             frame_start += self.frame_cycles
             if now > frame_start:
                 frame_start = now
@@ -171,7 +177,12 @@ class ApbDriver:
         await RisingEdge(self.clock)
         await RisingEdge(self.clock)
         if self.users == 0 and self.running:
+            # A park left over from an earlier access can land in the last
+            # cycle of a later one, before the master deasserts PSEL, so
+            # deassert it here too.
             self.master._run_coroutine_obj.cancel()
+            self.master.bus.psel.value = 0
+            self.master.bus.penable.value = 0
             self.running = False
             self.idle.set()
 
@@ -203,10 +214,10 @@ class ApbDriver:
 class MemoryModel:
     """AXI memory with random stalls and injected SLVERR responses."""
 
-    def __init__(self, dut, size=MEM_SIZE):
+    def __init__(self, dut, size=MEM_SIZE, follow_reset=True):
         self.dut = dut
         bus = AxiBus.from_prefix(dut, "m_axi")
-        self.ram = AxiRam(bus, dut.clk, dut.rst_n, reset_active_level=False, size=size)
+        self.ram = AxiRam(bus, dut.clk, dut.rst_n if follow_reset else None, reset_active_level=False, size=size)
         for interface in (self.ram.write_if, self.ram.read_if):
             interface.log.setLevel(logging.WARNING)
         self.write_error = None
@@ -217,14 +228,20 @@ class MemoryModel:
         self.reads = 0
         self.injected = []
         self.failures = []
+        self.error_listeners = []
+        self._decerr = {"b": False, "r": False}
 
         write_plain = self.ram.write_if._write
         read_plain = self.ram.read_if._read
 
         async def write_hook(address, data):
             self.writes += 1
-            if self.write_error is not None and self.write_error(address, len(data)):
+            verdict = self.write_error is not None and self.write_error(address, len(data))
+            if verdict:
                 self.injected.append(("write", address, len(data)))
+                self._decerr["b"] |= verdict == RESP_DECERR
+                for listener in self.error_listeners:
+                    self._call(listener, address, bytes(data))
                 raise IOError(f"injected write error at {address:#x}")
             await write_plain(address, data)
             for listener in self.write_listeners:
@@ -234,13 +251,29 @@ class MemoryModel:
             self.reads += 1
             for listener in self.read_listeners:
                 self._call(listener, address, length)
-            if self.read_error is not None and self.read_error(address, length):
+            verdict = self.read_error is not None and self.read_error(address, length)
+            if verdict:
                 self.injected.append(("read", address, length))
+                self._decerr["r"] = verdict == RESP_DECERR
                 raise IOError(f"injected read error at {address:#x}")
             return await read_plain(address, length)
 
         self.ram.write_if._write = write_hook
         self.ram.read_if._read = read_hook
+        self._answer_decerr(self.ram.write_if.b_channel, "b", "bresp")
+        self._answer_decerr(self.ram.read_if.r_channel, "r", "rresp")
+
+    def _answer_decerr(self, channel, key, field):
+        """Turn the model's SLVERR into DECERR where an error hook returned RESP_DECERR."""
+        send_plain = channel.send
+
+        async def send(transaction):
+            if self._decerr[key] and int(getattr(transaction, field)) == RESP_SLVERR:
+                setattr(transaction, field, RESP_DECERR)
+            self._decerr[key] = False
+            await send_plain(transaction)
+
+        channel.send = send
 
     def _call(self, listener, *args):
         """Run a listener; an exception in it must never turn into an SLVERR."""
@@ -271,6 +304,13 @@ class MemoryModel:
         ]
         for index, channel in enumerate(channels):
             channel.set_pause_generator(pattern(random.Random(seed * 16 + index)))
+
+    def clear_backpressure(self):
+        """Stop every stall of the memory model."""
+        for channel in (self.ram.write_if.aw_channel, self.ram.write_if.w_channel, self.ram.write_if.b_channel,
+                        self.ram.read_if.ar_channel, self.ram.read_if.r_channel):
+            channel.set_pause_generator(None)
+            channel.pause = False
 
 
 class AxiRulesMonitor:
@@ -323,6 +363,90 @@ class AxiRulesMonitor:
             await RisingEdge(dut.clk)
 
 
+class AxiPortMonitor:
+    """Counts the handshakes of every AXI channel.
+
+    It fails the test when a write response or a read beat arrives that no
+    request is waiting for, and when a ready or valid of the manager is high
+    while i_rst_n is low. Listeners see each handshake as it happens. Each
+    channel is sampled only while its valid is high, and the reset checks
+    run only while i_rst_n is low, to keep long tests fast.
+    """
+
+    CHANNELS = ("aw", "w", "b", "ar", "r")
+
+    def __init__(self, env):
+        self.env = env
+        self.listeners = {name: [] for name in self.CHANNELS}
+        self.clear()
+        dut = env.dut
+        for name in self.CHANNELS:
+            cocotb.start_soon(self._watch(name, getattr(dut, f"m_axi_{name}valid"), getattr(dut, f"m_axi_{name}ready")))
+        cocotb.start_soon(self._watch_reset())
+
+    def clear(self):
+        self.count = {name: 0 for name in self.CHANNELS}
+        self.read_beats = 0
+
+    def outstanding(self):
+        """Writes without a response and read beats still to come."""
+        return self.count["aw"] - self.count["b"], self.read_beats - self.count["r"]
+
+    async def _watch(self, name, valid, ready):
+        dut = self.env.dut
+        while True:
+            if valid.value != 1:
+                await RisingEdge(valid)
+            await ReadOnly()
+            if valid.value == 1 and ready.value == 1 and dut.rst_n.value == 1:
+                self._handshake(name)
+            await RisingEdge(dut.clk)
+
+    def _handshake(self, name):
+        dut = self.env.dut
+        self.count[name] += 1
+        if name == "ar":
+            self.read_beats += int(dut.m_axi_arlen.value) + 1
+            info = (int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value) + 1)
+        elif name == "aw":
+            info = (int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value) + 1)
+        elif name == "b":
+            info = (int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value))
+            if self.count["b"] > self.count["aw"]:
+                self.env.error(f"write response {self.count['b']} taken with no write outstanding")
+        elif name == "r":
+            info = (int(dut.m_axi_rresp.value), int(dut.m_axi_rlast.value))
+            if self.count["r"] > self.read_beats:
+                self.env.error(f"read beat {self.count['r']} taken with no read outstanding")
+        else:
+            info = (int(dut.m_axi_wlast.value),)
+        for listener in self.listeners[name]:
+            try:
+                listener(*info)
+            except Exception as exc:
+                self.env.error(f"{name} listener failed: {type(exc).__name__}: {exc}")
+
+    async def _watch_reset(self):
+        dut = self.env.dut
+        quiet = [dut.s_axis_tready, dut.apb_pready, dut.m_axi_bready, dut.m_axi_rready,
+                 dut.m_axi_awvalid, dut.m_axi_wvalid, dut.m_axi_arvalid]
+        while True:
+            if dut.rst_n.value == 1:
+                await FallingEdge(dut.rst_n)
+            cycles = 0
+            while True:
+                await ReadOnly()
+                if dut.rst_n.value == 1:
+                    break
+                # Readies must be low in every reset cycle, valids from the first edge that sampled it
+                cycles += 1
+                for signal in quiet if cycles > 1 else quiet[:4]:
+                    if signal.value != 0:
+                        self.env.error(f"{signal._name} is {signal.value} while i_rst_n is low")
+                await RisingEdge(dut.clk)
+            await RisingEdge(dut.clk)
+
+
 def spilled_symbols(profile):
     """S of a profile: N data symbols plus one pilot group after every segment but the last."""
     n = 2 * (profile.k + 20)
@@ -342,6 +466,8 @@ class Job:
         self.stored = stored
         self.num_syms = spilled_symbols(profile)
         self.ordinal = None
+        self.may_abort = False
+        self.result = None
         self.source = None
         self.unit = None
         self.snapshot = None
@@ -367,6 +493,7 @@ class Scoreboard:
         self.log = logging.getLogger("cocotb.scoreboard")
         self.reset()
         mem.write_listeners.append(self._on_write)
+        mem.error_listeners.append(self._on_failed_write)
 
     def reset(self):
         """Forget every job; the block lost them with i_rst_n."""
@@ -374,6 +501,7 @@ class Scoreboard:
         self.to_fetch = {}
         self.ring_unit = {}
         self.bursts = {}
+        self.write_errors = {}
         self.count = 0
         self.spill_checked = 0
         self.decode_checked = 0
@@ -486,14 +614,20 @@ class Scoreboard:
         for slot in range(first, last + 1):
             self._complete(slot)
 
-    def _complete(self, slot):
+    def _on_failed_write(self, address, data):
+        """A completion entry that met an error response is still checked, from the data sent."""
+        offset = address - self.layout["comp_base"]
+        if 0 <= offset < (1 << self.layout["comp_log2"]) * records.COMP_BYTES and len(data) == records.COMP_BYTES:
+            self._complete(offset // records.COMP_BYTES, entry=data)
+
+    def _complete(self, slot, entry=None):
         layout = self.layout
         log2 = layout["comp_log2"]
         want_slot = self.count % (1 << log2)
         want_phase = 1 - ((self.count >> log2) & 1)
         self.count += 1
         raw = self.mem.read(layout["comp_base"] + slot * records.COMP_BYTES, records.COMP_BYTES)
-        comp = records.parse_comp(raw)
+        comp = records.parse_comp(raw if entry is None else entry)
         ch = comp["ch"]
         tag = f"completion {self.count - 1} (slot {slot}, ch {ch})"
         if slot != want_slot:
@@ -503,6 +637,12 @@ class Scoreboard:
             self.env.error(f"{tag}: no job of channel {ch} is expected: {comp}")
             return
         job = queue.popleft()
+        job.result = comp
+        if job.may_abort and job.status is None and comp["status"] == records.STATUS_ABORTED:
+            job.status = records.STATUS_ABORTED
+            fetch = self.to_fetch.get(ch)
+            if fetch and job in fetch:
+                fetch.remove(job)
 
         # Build the expected result
         if job.status is not None:
@@ -519,6 +659,9 @@ class Scoreboard:
         else:
             expect = job.expect
         self.decode_checked += 1
+        failed = self.write_errors.get(self.count - 1)
+        if failed:
+            expect.comp_flags = 1
 
         # Compare the completion entry
         want = expect.comp_fields(want_slot, want_phase)
@@ -528,13 +671,13 @@ class Scoreboard:
 
         # Compare the status record
         raw = self.mem.read(layout["status_base"] + slot * records.STATUS_BYTES, records.STATUS_BYTES)
-        if raw != expect.status_record():
+        if failed != "status" and raw != expect.status_record():
             self.env.error(
                 f"{tag}: status record\n got      {records.parse_status(raw)}\n"
                 f" expected {records.parse_status(expect.status_record())}")
 
         # Compare the payload of a decoded job
-        if expect.payload is not None:
+        if expect.payload is not None and failed != "payload":
             raw = self.mem.read(layout["payload_base"] + slot * records.PAYLOAD_SLOT_BYTES,
                                 len(expect.payload))
             if raw != expect.payload:
@@ -617,7 +760,7 @@ class Env:
     """Clock, reset, bus models, register helper and scoreboard of one test."""
 
     def __init__(self, dut, seed, layout=None, maxstar=None, frame_cycles=NUM_CH * SAMPLE_CYCLES,
-                 packed=False):
+                 packed=False, follow_reset=True):
         self.dut = dut
         self.seed = seed
         self.log = logging.getLogger("cocotb.env")
@@ -633,7 +776,7 @@ class Env:
         cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_NS, unit="ns").start())
         dut.rst_n.value = 0
         self.source = ChannelizerSource(dut, frame_cycles, packed)
-        self.mem = MemoryModel(dut)
+        self.mem = MemoryModel(dut, follow_reset=follow_reset)
         self.apb = ApbDriver(dut)
         self.regs = None
         self.rules = AxiRulesMonitor(dut, self)
