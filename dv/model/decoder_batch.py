@@ -56,12 +56,17 @@ def window_bounds(steps):
 
 # Fixed-point recursions
 def _combine(s0, s1, v0, v1, table):
-    """New metric and correction from two candidate sums and their validity."""
+    """New metric and correction from two candidate sums and their validity (None when all valid)."""
+    if v0 is None:
+        metric = np.maximum(np.minimum(np.maximum(s0, s1), METRIC_MAX), METRIC_MIN)
+        if table is None:
+            return metric, 0
+        return metric, table[np.minimum(np.abs(s0 - s1) >> 1, MAXSTAR_ENTRIES - 1)]
     best = np.where(v0 & v1, np.maximum(s0, s1), np.where(v0, s0, s1))
-    metric = np.where(v0 | v1, np.clip(best, METRIC_MIN, METRIC_MAX), METRIC_MIN)
+    metric = np.where(v0 | v1, np.maximum(np.minimum(best, METRIC_MAX), METRIC_MIN), METRIC_MIN)
     if table is None:
         return metric, np.zeros_like(metric)
-    index = np.minimum(np.abs(s0 - s1) // 2, MAXSTAR_ENTRIES - 1)
+    index = np.minimum(np.abs(s0 - s1) >> 1, MAXSTAR_ENTRIES - 1)
     return metric, np.where(v0 & v1, table[index], 0)
 
 
@@ -71,16 +76,20 @@ def _forward(gamma, valid, next_state, start, reference, table):
     pred = predecessors(next_state)
     from_state, inputs = pred[:, :, 0], pred[:, :, 1]
     gamma_in = gamma[:, :, from_state, inputs]
-    valid_in = np.broadcast_to(valid[:, :, from_state, inputs], gamma_in.shape)
+    valid_in = valid[:, 0, from_state, inputs]
+    restricted = ~valid_in.all(axis=(1, 2))
     rows = np.arange(bursts)
     metric = np.full((steps + 1, bursts, states), METRIC_MIN, dtype=np.int64)
     metric[0, rows, start] = 0
-    correction = np.zeros((bursts, states), dtype=np.int64)
+    correction = 0
     for t in range(steps):
         prev = metric[t]
         s = (prev + correction)[:, from_state] + gamma_in[t] - prev[rows, reference[:, t]][:, None, None]
-        metric[t + 1], correction = _combine(s[..., 0], s[..., 1], valid_in[t, ..., 0], valid_in[t, ..., 1],
-                                             table)
+        if restricted[t]:
+            v = np.broadcast_to(valid_in[t], s.shape)
+            metric[t + 1], correction = _combine(s[..., 0], s[..., 1], v[..., 0], v[..., 1], table)
+        else:
+            metric[t + 1], correction = _combine(s[..., 0], s[..., 1], None, None, table)
     return metric
 
 
