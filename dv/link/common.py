@@ -19,6 +19,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 from model import burst, channel, decoder, decoder_batch, float_rx, frontend  # noqa: E402
 
 LEVEL = 512.0
+
+# fol_mf emits LLRs in quarter steps
+LLR_UNIT = 4.0
 BER_TARGET = 1e-4
 MIN_ERRORS = 100
 
@@ -30,8 +33,8 @@ MIN_BURST_ERRORS = 5
 # among QPPs whose quadratic term is not N/2.
 QPP = {64: (101, 42), 1024: (365, 522)}
 
-# Acquisition range of carrier frequency, in cycles per symbol
-ACQ_FREQ_RANGE = 0.019
+# Carrier offset of the acquisition range, in cycles per symbol
+ACQ_FREQ_RANGE = 0.02
 
 # Noise ahead of a burst, in samples. Acquisition needs 128 samples of history
 # and a settled noise estimate before it can detect.
@@ -81,18 +84,16 @@ def link_profile(k, **changes):
 
 
 def link_config(profile, fade_en, changes):
-    """Front-end settings of the top-level tests, with command-line changes on top."""
-    settings = dict(acq_thr=72, noise_shift=8, snr_shift=6)
-    settings.update(changes)
+    """The model's front-end settings, with command-line changes on top."""
     cfg = frontend.Config(prof=[[profile, profile] for _ in range(8)], fade_en=fade_en)
-    for name, value in settings.items():
+    for name, value in changes.items():
         if not hasattr(cfg, name):
             raise ValueError(f"front-end config has no field {name}")
         setattr(cfg, name, value)
     return cfg
 
 
-def maxstar_table(llr_unit=1.0):
+def maxstar_table(llr_unit=LLR_UNIT):
     """Max* table for LLRs of llr_unit steps per natural LLR unit.
 
     Metrics count half LLR steps, and entry i serves metric differences 2i
@@ -449,7 +450,7 @@ def add_common_arguments(parser):
                         help="change a front-end config field, for example --set acq_thr=80")
     parser.add_argument("--profile", action="append", metavar="FIELD=VALUE",
                         help="change a burst profile field, for example --profile p=8")
-    parser.add_argument("--llr-unit", type=float, default=1.0,
+    parser.add_argument("--llr-unit", type=float, default=LLR_UNIT,
                         help="LLR steps per natural LLR unit, which sets the max* table")
     parser.add_argument("--chunk", type=int, help="bursts per worker task")
 
