@@ -6,6 +6,7 @@ import json
 import math
 import multiprocessing
 import os
+import signal
 import sys
 import time
 import traceback
@@ -286,9 +287,11 @@ class Runner:
         self.issued = {}
         self.pool = multiprocessing.get_context("fork").Pool(jobs)
         self.started = time.time()
+        signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(1))
 
     def close(self):
-        self.pool.close()
+        """Stop the workers; every task whose result counts has been collected by now."""
+        self.pool.terminate()
         self.pool.join()
 
     def run(self, base, chunks, chunk):
@@ -453,6 +456,8 @@ def add_common_arguments(parser):
     parser.add_argument("--llr-unit", type=float, default=LLR_UNIT,
                         help="LLR steps per natural LLR unit, which sets the max* table")
     parser.add_argument("--chunk", type=int, help="bursts per worker task")
+    parser.add_argument("--min-burst-errors", type=int, default=MIN_BURST_ERRORS,
+                        help="failed bursts a point needs besides its bit errors")
 
 
 def builds(args):
@@ -465,8 +470,11 @@ def build_tables(args):
 
 
 def header(title, args):
+    global MIN_BURST_ERRORS
+    MIN_BURST_ERRORS = args.min_burst_errors
     print(f"{title}: jobs {args.jobs}, seed {args.seed}, builds {', '.join(builds(args))}", flush=True)
-    print(f"max* table of the default build: {maxstar_table(args.llr_unit)}", flush=True)
+    print(f"max* table of the default build: {maxstar_table(args.llr_unit)}, a point needs {MIN_ERRORS} bit errors "
+          f"in {MIN_BURST_ERRORS} failed bursts", flush=True)
     if args.set or args.profile:
         print(f"changes: config {args.set or []}, profile {args.profile or []}", flush=True)
 

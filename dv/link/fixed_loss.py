@@ -31,6 +31,13 @@ def main():
             chunk = args.chunk or CHUNK.get(k, 16)
             base = dict(profile=profile, config=changes, tables=tables)
 
+            # Run the fixed-point receiver first, one front end for both decoder tables, because link-sync
+            # reuses its result
+            print(f"K = {k}: fixed-point receiver, {' and '.join(tables)} build", flush=True)
+            fixed_points, fixed = common.sweep(runner, dict(base, receiver="fixed"), list(tables), start, args.step,
+                                               chunk, args.min_bursts, args.max_bursts)
+            common.store_ideal(args, k, {name: value for name, value in fixed.items() if value is not None})
+
             # Run the floating-point receiver
             print(f"K = {k}: floating-point max-log-MAP receiver", flush=True)
             points, found = common.sweep(runner, dict(base, receiver="float"), ["float"], start, args.step, chunk,
@@ -38,13 +45,8 @@ def main():
             failures += common.check_points(points, "float", f"K = {k} float")
             reference = found["float"]
 
-            # Run the fixed-point receiver, one front end for both decoder tables
-            print(f"K = {k}: fixed-point receiver, {' and '.join(tables)} build", flush=True)
-            points, fixed = common.sweep(runner, dict(base, receiver="fixed"), list(tables), start, args.step,
-                                         chunk, args.min_bursts, args.max_bursts)
-            common.store_ideal(args, k, {name: value for name, value in fixed.items() if value is not None})
             for build in tables:
-                failures += common.check_points(points, build, f"K = {k} {build}")
+                failures += common.check_points(fixed_points, build, f"K = {k} {build}")
                 failures += common.judge(f"K = {k}, {build} build: fixed-point loss", fixed[build], reference,
                                          TARGET_DB)
             print(f"  elapsed {common.elapsed(runner)}", flush=True)
