@@ -44,7 +44,8 @@ def main():
     parser.add_argument("--k", type=int, default=1024, help="information bits per burst")
     parser.add_argument("--start", type=float, help="first Eb/N0 point in dB (default: the ideal result)")
     parser.add_argument("--step", type=float, default=0.25, help="Eb/N0 step in dB before the secant steps")
-    parser.add_argument("--ideal", type=float, help="take this Eb/N0 as the ideal-sync result of every build")
+    parser.add_argument("--ideal", action="append", metavar="[BUILD=]DB",
+                        help="take this Eb/N0 as the ideal-sync result of a build (of every build without BUILD=)")
     parser.add_argument("--max-freq", type=float, default=common.ACQ_FREQ_RANGE,
                         help="carrier offsets are drawn within plus and minus this, in cycles per symbol")
     parser.add_argument("--miss-bursts", type=int, default=MISS_BURSTS, help="bursts for the missed-burst rate")
@@ -60,20 +61,20 @@ def main():
     failures = []
     try:
         # Take the ideal-sync result from link-fixed when its settings and model match
-        if args.ideal is not None:
-            ideal = {build: args.ideal for build in tables}
-        else:
-            ideal = common.stored_ideal(args, args.k)
-            missing = [build for build in tables if build not in ideal]
-            if missing:
-                print(f"K = {args.k}: ideal synchronization, {' and '.join(missing)} build", flush=True)
-                start = 3.0 if args.start is None else args.start
-                base = dict(profile=profile, config=changes, tables={b: tables[b] for b in missing}, receiver="fixed")
-                points, found = common.sweep(runner, base, missing, start, args.step, chunk, args.min_bursts,
-                                             args.max_bursts)
-                for build in missing:
-                    failures += common.check_points(points, build, f"{build} ideal")
-                ideal.update(found)
+        ideal = common.stored_ideal(args, args.k)
+        for item in args.ideal or []:
+            build, _, value = item.rpartition("=")
+            ideal.update({name: float(value) for name in tables if build in ("", name)})
+        missing = [build for build in tables if build not in ideal]
+        if missing:
+            print(f"K = {args.k}: ideal synchronization, {' and '.join(missing)} build", flush=True)
+            start = 3.0 if args.start is None else args.start
+            base = dict(profile=profile, config=changes, tables={b: tables[b] for b in missing}, receiver="fixed")
+            points, found = common.sweep(runner, base, missing, start, args.step, chunk, args.min_bursts,
+                                         args.max_bursts)
+            for build in missing:
+                failures += common.check_points(points, build, f"{build} ideal")
+            ideal.update(found)
         for build in tables:
             print(f"K = {args.k}, {build} build: ideal synchronization at BER 1e-4 {ideal.get(build)} dB", flush=True)
 
