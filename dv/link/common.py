@@ -402,8 +402,9 @@ def proposal(points, name, step, target=BER_TARGET):
     from the two highest points above the target, to just past the predicted
     crossing when the top point is near the target and a little short of it
     when not, because the waterfall steepens and a point under the target
-    costs the most bits. It is kept short of any point that fell under the
-    target too fast to collect its errors.
+    costs the most bits. Below BER 1e-2 a step is 0.3 dB at most, and it is
+    kept short of any point that fell under the target too fast to collect
+    its errors.
     """
     ordered = sorted(points, key=lambda p: p.ebn0)
     above = [p for p in ordered if p.counts[name].ber >= target]
@@ -419,6 +420,8 @@ def proposal(points, name, step, target=BER_TARGET):
         guess = min(max(predicted + margin, top.ebn0 + 0.05), top.ebn0 + 2 * step)
     else:
         guess = top.ebn0 + step
+    if top.counts[name].ber < 1e-2:
+        guess = min(guess, top.ebn0 + 0.3)
     if higher:
         guess = min(guess, (top.ebn0 + higher[0].ebn0) / 2)
     return round(guess, 2)

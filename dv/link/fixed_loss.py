@@ -6,7 +6,7 @@ import sys
 import common
 
 TARGET_DB = 0.3
-START = {64: 6.0, 1024: 3.0}
+START = {64: 6.0, 1024: 3.5}
 CHUNK = {64: 64, 1024: 16}
 
 
