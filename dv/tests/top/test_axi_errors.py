@@ -9,7 +9,7 @@ from cocotb.triggers import RisingEdge, Timer
 from common import runner
 from model import records
 from test_top import ACQ_REFILL_GAP, BASE_PROFILE, Traffic, bring_up
-from test_resets import drain
+from test_resets import collect_errors, drain
 from top_env import RESP_DECERR, RESP_SLVERR, cycles_ns
 
 FRAME = 200
@@ -96,7 +96,7 @@ class ErrorPlan:
 @cocotb.test()
 async def axi_error_responses(dut):
     """SLVERR and DECERR on fetch reads (header and symbol beats), spill writes in mid-burst and of the header,
-    and payload, status and completion writes, under random stalls on every channel (R10, S4).
+    and payload, status and completion writes, under random stalls on every channel (R10).
 
     Every failing transfer is chosen by its address. The bursts that meet a
     read or spill error complete as FETCH_ERROR or SPILL_ERROR with their
@@ -105,10 +105,7 @@ async def axi_error_responses(dut):
     channels = [4, 20, 36, 52, 68, 84, 100, 116]
     env, cfg = await bring_up(dut, 30, {0: BASE_PROFILE}, channels, frame_cycles=FRAME, backpressure=True)
     plan = ErrorPlan(env)
-
-    # Collect every mismatch and fail at the end, so one run shows all of them
-    report = env.error
-    env.error = lambda message, defer=False: report(message, defer=True)
+    collect_errors(env)
     base = env.scoreboard.ring_base
     units = 1 + -(-BASE_PROFILE.num_syms // 32)
     second = 32 * units
