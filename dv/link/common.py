@@ -122,10 +122,10 @@ def parse_changes(items):
 
 
 # Receivers
-def ideal_samples(bst, esn0_db, rng, fade=None):
+def ideal_samples(bst, esn0_db, rng):
     """12-bit samples of a burst that starts on sample 0 with no carrier offset."""
     impairments = channel.Impairments(delay=0.0, esn0_db=esn0_db)
-    samples, _ = channel.receive(bst, 2 * len(bst.alpha), impairments, rng, fade=fade)
+    samples, _ = channel.receive(bst, 2 * len(bst.alpha), impairments, rng)
     i_val, q_val = burst.quantize_iq(samples, LEVEL)
     return impairments, i_val, q_val
 
