@@ -16,6 +16,8 @@ def main():
     parser.add_argument("--k", type=int, action="append", help="information bits per burst (64, 1024)")
     parser.add_argument("--start", type=float, help="first Eb/N0 point in dB")
     parser.add_argument("--step", type=float, default=0.5, help="Eb/N0 step in dB before the secant steps")
+    parser.add_argument("--receiver", choices=["both", "fixed", "float"], default="both",
+                        help="receivers to sweep; a loss needs both")
     parser.add_argument("--min-bursts", type=int, default=0, help="bursts per point at least")
     parser.add_argument("--max-bursts", type=int, default=1_000_000, help="bursts per point at most")
     args = parser.parse_args()
@@ -33,19 +35,26 @@ def main():
 
             # Run the fixed-point receiver first, one front end for both decoder tables, because link-sync
             # reuses its result
-            print(f"K = {k}: fixed-point receiver, {' and '.join(tables)} build", flush=True)
-            fixed_points, fixed = common.sweep(runner, dict(base, receiver="fixed"), list(tables), start, args.step,
-                                               chunk, args.min_bursts, args.max_bursts)
-            common.store_ideal(args, k, {name: value for name, value in fixed.items() if value is not None})
+            fixed_points, fixed, reference = [], {build: None for build in tables}, None
+            if args.receiver != "float":
+                print(f"K = {k}: fixed-point receiver, {' and '.join(tables)} build", flush=True)
+                fixed_points, fixed = common.sweep(runner, dict(base, receiver="fixed"), list(tables), start,
+                                                   args.step, chunk, args.min_bursts, args.max_bursts)
+                common.store_ideal(args, k, {name: value for name, value in fixed.items() if value is not None})
 
             # Run the floating-point receiver
-            print(f"K = {k}: floating-point max-log-MAP receiver", flush=True)
-            points, found = common.sweep(runner, dict(base, receiver="float"), ["float"], start, args.step, chunk,
-                                         args.min_bursts, args.max_bursts)
-            failures += common.check_points(points, "float", f"K = {k} float")
-            reference = found["float"]
+            if args.receiver != "fixed":
+                print(f"K = {k}: floating-point max-log-MAP receiver", flush=True)
+                points, found = common.sweep(runner, dict(base, receiver="float"), ["float"], start, args.step,
+                                             chunk, args.min_bursts, args.max_bursts)
+                failures += common.check_points(points, "float", f"K = {k} float")
+                reference = found["float"]
+                print(f"K = {k}: float receiver at BER 1e-4 {reference} dB", flush=True)
 
             for build in tables:
+                if args.receiver == "float":
+                    continue
+                print(f"K = {k}: {build} build at BER 1e-4 {fixed[build]} dB", flush=True)
                 failures += common.check_points(fixed_points, build, f"K = {k} {build}")
                 failures += common.judge(f"K = {k}, {build} build: fixed-point loss", fixed[build], reference,
                                          TARGET_DB)
