@@ -78,7 +78,11 @@ load:
 	$(PYTHON) dv/load/run.py full
 
 load-mixed:
-	$(PYTHON) dv/load/run.py mixed
+	@status=0; \
+	for case in mixed mixed_guard; do \
+	  $(PYTHON) dv/load/run.py $$case || status=1; \
+	done; \
+	exit $$status
 
 # SymbiYosys proofs of the correctness properties
 .PHONY: formal

@@ -9,6 +9,157 @@ design leave reset exactly as it would from an unknown power-up state.
 ``make test`` runs the whole suite. Set ``FOL_BUILD_DIR`` to keep your own
 builds apart when you share a tree.
 
+Load test
+---------
+
+The load test runs the whole block at the real sample rate against the
+throughput target: 128 channels, one sample every 25 cycles, and every channel
+sending its bursts back to back with the minimum guard of 8 symbols. It is a
+Verilator binary with no Python in the cycle loop. The testbench in
+``dv/load/`` has these parts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Part
+   * - ``fol_load_source.sv``
+     - stream source that reads the samples from a file, one every 25 cycles,
+       channels in round-robin order, and logs the cycle of each burst's last
+       sample
+   * - ``fol_load_mem.sv``
+     - AXI4 memory that answers every burst with OKAY, read data 24 cycles and
+       the write response 16 cycles after the burst, and logs each burst. It
+       checks the size, INCR type, cache and protection bits and the 4 KB rule
+       of the interface section.
+   * - ``fol_load_apb.sv``
+     - APB driver that runs a command file: register setup, stream start,
+       the busy-counter window, a wait for the last completion and the final
+       counter reads
+   * - ``fol_load_tb.sv``
+     - clock, reset, progress and the memory dump at the end
+
+``dv/load/gen.py`` reads a case from ``dv/tests/cases/load.toml`` and writes
+the samples, the command file and the expected results to
+``build/load/<case>/``. It makes each channel's samples with the transmitter
+and channel models and runs the front-end model on them in worker processes.
+The batch decoder gives the expected results, and the first burst of each job
+format is also decoded by the scalar decoder model, which must agree. The
+model results are kept in the run folder until the case or the model changes.
+Every burst carries the complement of its CRC, so no job stops early and every
+job runs to the iteration limit of 6. The block keeps its register reset
+values except for the memory layout (``RING_SIZE`` 2, and ``COMP_LOG2`` large
+enough for every result), the front-end tables and settings, which are those
+of the model's configuration with ``ACQ_THR`` 72 and ``NOISE_SHIFT`` 8, and a
+profile with the lead and pilot patterns and the verification threshold
+(0x8000) of the top-level tests.
+
+``dv/load/check.py`` passes a run when all of these hold:
+
+* no sample is dropped and TREADY never holds the stream;
+* ``CNT_OVERFLOW``, ``CNT_RING_FULL``, ``CNT_PEND_DROP``, ``CNT_SPILL_ERR``,
+  ``CNT_ABORTED``, ``CNT_FETCH_ERR`` and ``CNT_OUT_ERR`` are 0, and every
+  ``CH_OVERFLOW`` bit is clear;
+* ``CNT_DETECT`` and ``CNT_FALSE_ALARM`` equal the model's, and every burst
+  sent passes verification;
+* every job header written is fetched once, and every job completes once;
+* every completion entry, status record and payload is bit-exact with the
+  model, and every result reports the iteration limit.
+
+It reports the engine's busy fraction (``CNT_BUSY`` over one burst period,
+from the end of the first bursts), the deepest backlog of jobs created and not
+yet fetched, and the worst time from a burst's last sample to its completion
+entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Case
+     - Run by
+     - Traffic
+   * - ``full``
+     - ``make load``
+     - 128 channels, two bursts of K = 1,024 each
+   * - ``ci``
+     - ``make test`` (``dv/tests/load``)
+     - 128 channels, two bursts of K = 64 each
+   * - ``mixed``
+     - ``make load-mixed``
+     - 127 channels end one burst of K = 1,024 in the same symbol while
+       channel 0 sends 16 bursts of K = 64 back to back. Pending drops are
+       reported, not failed.
+
+``make load`` takes about 18 minutes on a busy 8-core machine, most of it the
+front-end model and the 32.6 million simulated cycles, so it runs outside CI.
+``make load-mixed`` runs the ``mixed`` case and ``mixed_guard``, the same
+traffic with a 48-symbol guard on channel 0, which lets acquisition refill its
+history between that channel's bursts. Channel 0 starts 100 samples earlier
+there, so that a burst of it ends while its pending slot still waits for the
+round-robin admission. You can run any case alone with
+``python dv/load/run.py <case>``.
+
+The last runs, at commit a80a8ef, gave these results. Every job that was
+created completed once and matched the model bit for bit, and no sample or
+ring reservation was lost. Every case still fails, because acquisition misses
+a burst that follows the previous one with the minimum guard (a known issue),
+so the second burst of each channel makes no job. In the mixed cases a few
+long bursts are also missed after their noise lead-in, and the pending drop of
+``mixed_guard`` is the one expected from the review finding R14.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 12 12 12 13 12 13
+
+   * - Case
+     - Bursts sent
+     - Jobs, all bit-exact
+     - Missed
+     - Pending drops
+     - Engine busy in one burst period
+     - Deepest backlog
+     - Worst burst end to completion
+   * - ``full``
+     - 256
+     - 128
+     - 128
+     - 0
+     - 48.1 % (126 jobs)
+     - 124
+     - 23.2 ms
+   * - ``ci``
+     - 256
+     - 129
+     - 127
+     - 0
+     - 34.1 % (123 jobs)
+     - 120
+     - 1.7 ms
+   * - ``mixed``
+     - 143
+     - 127
+     - 16
+     - 0
+     - not measured
+     - 116
+     - 21.7 ms
+   * - ``mixed_guard``
+     - 141
+     - 132
+     - 8
+     - 1
+     - not measured
+     - 116
+     - 21.7 ms
+
+The backlog counts jobs whose header was written and whose fetch had not yet
+started, so it holds the 64 queue entries and the rest in pending slots. The
+engine spent 9.58 cycles per information bit per iteration at K = 1,024 and
+11.67 at K = 64. At 128 jobs of K = 1,024 per burst period the engine would
+be busy about 49 % of the time, and the worst latency stays below the
+burst period of 48.2 ms, so the decoder side keeps up with the full load.
+
 Mutants
 -------
 

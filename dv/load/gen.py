@@ -95,7 +95,8 @@ def plan(case):
             if ch in channels:
                 raise SystemExit(f"gen: channel {ch} is in two groups")
             channels[ch] = {"profile": profiles.index(profile), "bursts": group["bursts"],
-                            "guard": group.get("guard", burst.GUARD_MIN)}
+                            "guard": group.get("guard", burst.GUARD_MIN),
+                            "lead_in": group.get("lead_in", case["lead_in"])}
     if len(profiles) > 8:
         raise SystemExit("gen: more than eight profiles")
     return profiles, channels
@@ -121,7 +122,7 @@ def channel_samples(ch, setup, profile, case):
     for index in range(setup["bursts"] if setup else 0):
         info = rng.integers(0, 2, profile.k)
         bst = bad_crc_burst(info, profile, setup["guard"])
-        lead = case["lead_in"] if index == 0 else 0
+        lead = setup["lead_in"] if index == 0 else 0
         impairments = channel.random_impairments(rng, max_freq=case["max_freq"], delay_range=(lead, lead + 1.0),
                                                  esn0_db=case["esn0_db"])
         length = int(np.ceil(impairments.delay)) + 2 * len(bst.alpha)
@@ -390,7 +391,7 @@ def generate(name, out_dir, workers=4, case_path=CASES):
     for ch, setup in channels.items():
         profile = profiles[setup["profile"]]
         burst_len = 2 * (burst.PREAMBLE_LEN + profile.lead_len + profile.num_syms + setup["guard"])
-        lengths[ch] = case["lead_in"] + 1 + setup["bursts"] * (burst_len + 1)
+        lengths[ch] = setup["lead_in"] + 1 + setup["bursts"] * (burst_len + 1)
     total = max(lengths.values()) + case["tail"]
     results = model_results(name, case, profiles, channels, cfg, total, out_dir, workers)
 

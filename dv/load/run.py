@@ -69,7 +69,7 @@ def simulate(binary, run_dir, expected):
 
 def run(case, mode=None, workers=None, case_path=gen.CASES):
     """Run one case of a case file and return (failures, report)."""
-    mode = mode or ("mixed" if case == "mixed" else "full")
+    mode = mode or ("mixed" if case.startswith("mixed") else "full")
     workers = workers or min(8, os.cpu_count() or 2)
     run_dir = BUILD / case
     started = time.time()

@@ -11,9 +11,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "load"))
 import run  # noqa: E402
 
 
-@pytest.mark.xfail(strict=True, reason="acquisition misses a burst that follows the previous one with the minimum "
-                   "guard, and with the queue and the pending slots full some jobs complete as decoded without "
-                   "a fetch, carrying the previous job's result")
+@pytest.mark.xfail(strict=True, reason="acquisition misses a burst that follows the previous one with the "
+                   "minimum guard of 8 symbols, so the second burst of every channel is lost")
 def test_load_ci():
     failures, report = run.run("ci", workers=min(4, os.cpu_count() or 2))
     for line in report:
