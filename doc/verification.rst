@@ -463,3 +463,180 @@ integers as its own reference. The claim over a whole recursion, that the
 reference state never falls to the floor, is checked in simulation by
 ``a_ref_live`` in fol_siso_dp, and the bound module above checks every ACS of
 the engine against the same reference in every test.
+
+Proof and assertion checks
+--------------------------
+
+A proof or an assertion is only useful if it can fail. To show that, one
+small fault was planted in a copy of ``rtl/`` under the build folder and the
+same check was run against the copy. These faults are deliberate test bugs
+applied to copies, never to the product RTL. You can repeat a case by copying
+``rtl/`` and ``dv/formal/`` side by side into a folder of your own, editing
+the copy and running ``sby`` on the copied ``.sby`` file, or by running a
+unit test with ``FOL_RTL_DIR`` and ``FOL_BUILD_DIR`` set to absolute paths.
+An unmodified copy passes all five proofs.
+
+At the depths the proofs use (1 to 4), the base case ends before a planted
+fault can show, so each fault below comes out as UNKNOWN, a failed induction
+step, and never as a counterexample from reset. ``make formal`` fails on it,
+because it accepts only PASS. The induction trace starts from an arbitrary
+state, though, and in several cases only a lemma fails. To show that the
+property itself fails, the same harness was also run as a bounded check from
+reset (``mode bmc``) with its lemmas removed, where the depth allows it. The
+times are wall-clock times on the shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 10 40
+
+   * - Proof
+     - Planted fault (copy only)
+     - Tool
+     - Result
+   * - ``siso_ext``
+     - fol_siso_out.sv:295, the even bit's difference ``ou6_diff0_nxt``
+       takes ``a0`` in place of ``a1``, so the extrinsic of bit 2k reads its
+       own A0
+     - sby prove, depth 4
+     - UNKNOWN in 12 s, lemma ``l_a0_ou6_diff0_r``. As BMC of depth 12:
+       FAIL, ``a_outer_a0`` at step 8, 20 s.
+   * - ``ilv_bij``
+     - fol_ilv_chk.sv:249, a repeat no longer clears the verdict
+       (``if (dup)`` becomes ``if (1'b0)``)
+     - sby prove, depth 4
+     - UNKNOWN in 5 s, ``a_bijection`` and ``l_verdict``. No BMC, because
+       the first repeat comes after the 168-cycle map sweep.
+   * - ``ilv_bij``
+     - fol_ilv_chk.sv:89, the ``f1 >= N`` refusal dropped
+     - sby prove, depth 4
+     - UNKNOWN in 3 s, lemma ``l_ranges`` only
+   * - ``ilv_bij``
+     - fol_ilv_pkg.sv:35, ``mod_add`` returns the sum without the wrap
+     - sby prove, depth 4
+     - UNKNOWN in 3 s, lemma ``l_ranges`` only
+   * - ``jobs_once_out``
+     - fol_out.sv:317, OUT_DONE returns to OUT_COMP, so a job is published
+       again after a further write response
+     - sby prove, depth 4
+     - UNKNOWN in 4 s, lemmas ``l_busy`` and ``l_held``. As BMC of depth
+       16: FAIL, ``a_publish_once`` at step 13, 3 s.
+   * - ``jobs_once_jobq``
+     - fol_jobq.sv:628, an aborted entry leaves the order queue without a
+       result (``res_load = (imm_pop && !ord_head_abort) || ...``)
+     - sby prove, depth 3
+     - UNKNOWN in 10 s, lemmas ``l_total``, ``l_ord`` and ``l_queue``. As
+       BMC of depth 24: FAIL, ``a_in_order`` at step 14, 37 s.
+   * - ``jobs_once_jobq``
+     - fol_jobq.sv:628, a finished decode loads the result register while
+       the previous result still waits on the port (``&& !res_valid_r``
+       dropped)
+     - sby prove, depth 3
+     - UNKNOWN in 4 s, lemmas ``l_ord`` and ``l_queue``. As BMC of depth 24:
+       FAIL, ``a_in_order`` and ``a_channel`` at step 21, 76 s.
+   * - ``jobs_once_jobq``
+     - fol_jobq.sv:528, an abort in the inner half keeps the decode stage in
+       DEC_INNER for good
+     - sby prove, depth 3
+     - **PASS in 25 s.** The proof covers order and uniqueness, not
+       completion.
+   * - ``jobs_once_metrics``
+     - fol_siso_acs.sv:33, ``sum_b`` without ``- i_ref``
+     - sby prove, depth 1
+     - UNKNOWN in 3 s, ``a_metric``. As BMC of depth 3: FAIL, ``a_metric``
+       at step 1, 2 s.
+   * - ``jobs_once_metrics``
+     - fol_siso_acs.sv:55, the upper clamp at 512 in place of ``MET_MAX``
+     - sby prove, depth 1
+     - UNKNOWN in 3 s, ``a_metric``. As BMC of depth 3: FAIL at step 1,
+       2 s.
+
+The bound assertions were checked in the unit test that builds them. A
+result counts only if the assertion's own message is in the log, not just a
+failing test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 14 30
+
+   * - Assertion
+     - Planted fault (copy only)
+     - Test
+     - Result
+   * - ``a_outer_a0`` (dv/sva/fol_siso_dp_sva.sv)
+     - as for ``siso_ext`` above
+     - ``test_siso``
+     - fires at 5,180 ns, "extrinsic of coded bit 62 depends on its own A0"
+   * - ``a_metric_range`` (dv/sva/fol_siso_dp_sva.sv)
+     - ``sum_b`` without ``- i_ref``
+     - ``test_siso``
+     - fires at 110 ns, "ACS 4 gave -11, expected 11"
+   * - ``a_accepted_bijection`` (dv/sva/fol_ilv_chk_sva.sv)
+     - a repeat no longer clears the verdict
+     - ``test_ilv``
+     - **silent in the test.** ``commit_check`` compares the verdict itself
+       and ends the run in the clock edge where the assertion is due. In a
+       run that goes on for one more cycle it fires, "accepted a set with 85
+       positions over N = 168, repeat 1".
+   * - ``a_position_range`` (dv/sva/fol_ilv_chk_sva.sv)
+     - the ``f1 >= N`` refusal dropped
+     - ``test_ilv``
+     - **test passes.** Its two sets with f1 ≥ N are still refused, by the
+       repeat check after 176 and 230 cycles, and the generator never leaves
+       the range.
+   * - ``a_res_once`` (fol_jobq)
+     - an aborted entry leaves without a result
+     - ``test_jobq``
+     - fires in ``aborts_everywhere``, "result of job 2, expected job 1 of
+       10"
+   * - ``a_queue_count`` (fol_jobq)
+     - fol_jobq.sv:180, ``o_job_ready`` tied to 1
+     - ``test_jobq``
+     - fires in ``queue_full_and_quiesce``
+   * - ``a_res_stable``, ``a_res_once`` (fol_jobq)
+     - ``&& !res_valid_r`` dropped from ``res_load``, as above
+     - ``test_jobq``
+     - **test passes.** No case finishes a decode while the previous result
+       is still held on the port, so neither assertion gets the chance.
+   * - none (fol_jobq)
+     - abort in the inner half hangs the decode stage
+     - ``test_jobq``
+     - no assertion fires. The test's watchdog stops ``aborts_everywhere``
+       with 8 of 10 results.
+   * - ``a_publish_once`` (fol_out)
+     - fol_out.sv:317, OUT_DONE stays in OUT_DONE
+     - ``test_out``
+     - fires at 560 ns, "publish 1 without a result in progress"
+   * - ``a_publish_once`` (fol_out)
+     - OUT_DONE returns to OUT_COMP
+     - ``test_out``
+     - silent, because the testbench sends no unrequested write response and
+       the unit hangs. The test's watchdog fails it.
+   * - ``a_aw_stable`` (fol_out)
+     - fol_out.sv:191, AW valid dropped after one cycle whether or not it
+       was taken
+     - ``test_out``
+     - fires at 360 ns, "AW dropped or changed while stalled"
+   * - ``a_one_outcome``, ``a_offer_once``, ``a_admit_once`` (fol_spill_ring)
+     - fol_spill_ring.sv:218, a finished burst is never put in its pending
+       slot
+     - ``test_spill``
+     - **silent.** Five of the eight cocotb tests fail on their scoreboards.
+       ``a_one_outcome`` restates the if/else that drives
+       ``o_evt_job_created`` and ``o_evt_pend_drop``, so it cannot fail.
+
+These checks did not fail when they should have:
+
+* ``jobs_once_jobq`` passes with a decode stage that never finishes an
+  aborted job. Only the unit and top-level watchdogs cover completion, and
+  no assertion does.
+* No proof reports a counterexample from reset at its own depth. A failed
+  lemma and a failed property look the same in the ``make formal`` summary.
+  For the two ``ilv_bij`` range faults only the lemma ``l_ranges`` fails,
+  and no bounded run can reach the generator at full size.
+* ``a_one_outcome`` in fol_spill_ring cannot fail, and the other placement
+  assertions stay silent when a pending-slot placement is lost.
+* ``a_accepted_bijection`` cannot fire in ``test_ilv`` as written, and
+  ``test_ilv`` passes without the ``f1 >= N`` refusal.
+* ``test_jobq`` passes when a finished decode overwrites a result that is
+  still waiting on the port. The bounded run of the proof harness finds it
+  at step 21.
