@@ -307,3 +307,75 @@ that is not yet in the suite is listed in the README's known issues.
        and the specification asks for a shift of 2 or more with such
        profiles. The reset shift of 3 averages the error over groups.
      - ``test_single_pilot_groups_update_the_estimate``
+   * - A1
+     - With the coherent frequency-step metric, bursts that follow each
+       other closely never show the estimate a noise-only sample, while
+       every capture sample still updates it through the clip, so the
+       noise estimate ratchets up by 0.39% per burst.
+     - high
+     - The coherent metric did not land (see A3). The landed rule leaves
+       the estimate alone after a clean start out of a burst until fill'
+       reaches 128, so bursts at the minimum guard never update it.
+     - ``test_back_to_back_minimum_guard``, ``minimum_guard`` in
+       ``dv/tests/top``
+   * - A2
+     - A step rise of the background above the threshold makes every
+       sample cross, and with a clip at twice the estimate it takes about
+       500 false alarms to catch up.
+     - medium
+     - The clip did not land. Without it a capture sample moves the
+       estimate by (256·M − Nx) >> noise_shift, as before.
+     - none
+   * - A3
+     - The lead check passes almost every noise candidate, so each false
+       alarm costs the lead hold, verification and 64 samples of history,
+       which the first miss budget left out.
+     - medium
+     - Not fixed. The coherent metric was measured on the whole front end
+       with noise lead-ins, where it missed 1.5% to 3.8% at Es/N0 = 0 dB
+       and committed early on correlation sidelobes of strong bursts at the
+       edge of the frequency range, so it did not land. The missed-burst
+       target is a known issue.
+     - measured on the model, see the acquisition section of the
+       interface specification
+   * - A4
+     - The rotation operand of the coherent metric needs +128, which an
+       8-bit operand reads as −128.
+     - low
+     - The operand was 9 bits wide. The coherent metric did not land.
+     - none
+   * - A5
+     - The power, maximum and noise update of the coherent metric each
+       took more than one cycle at 320 MHz as scheduled.
+     - low
+     - The powers were registered before the maximum and the noise
+       difference before the shift. The coherent metric did not land.
+     - none
+   * - A6
+     - A NOISE_SHIFT below about 6 lets the rising edge of a preamble raise
+       the estimate above the peak's metric.
+     - low
+     - No change. The specification recommends the reset value of 8.
+     - none
+   * - A7
+     - The kept estimate is stale after ``ACQ_REF`` changes, because its
+       scale follows the reference energy.
+     - low
+     - No change. The specification asks you to reset the channels after
+       loading a new reference.
+     - none
+   * - A8
+     - After a reset, a burst whose preamble overlaps the warm-up raises
+       the short warm-up estimate, so the first detection can come later
+       than 128 samples.
+     - low
+     - No change. The specification states that detection after a reset
+       waits for fill' = 128 and for a settled estimate.
+     - ``one_channel_clean`` and ``interleaved_awgn`` in ``dv/tests/top``
+   * - A9
+     - A threshold chosen from short noise lead-ins sits on a transient of
+       the estimate.
+     - low
+     - The figures in the specification come from lead-ins of 300 to 600
+       samples after the warm-up.
+     - measured on the model

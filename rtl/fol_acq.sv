@@ -55,7 +55,7 @@ module fol_acq
   logic run_r;
   logic full_r;
   logic warm_r;
-  logic cand_in_r;
+  logic noise_run_r;
   logic cand_live_r;
   logic commit_r;
   acq_view_t view_r;
@@ -91,6 +91,7 @@ module fol_acq
   logic [DIV_W-1:0] div_den_r;
   logic [DELTA_W-2:0] div_quot_r;
   logic div_neg_r;
+  logic div_clip_r;
   logic signed [NCO_FREQ_W-1:0] freq_r;
   logic signed [NCO_FREQ_W+7:0] advance_r;
   logic signed [ANGLE_W-1:0] angle_s_r;
@@ -156,8 +157,15 @@ module fol_acq
 
   assign in_run = in_r.valid && !in_r.is_reset && (in_r.rec.common.mode == MODE_SEARCH);
 
-  // Start from a clean view when the track marker is still set
-  assign view_in = in_r.rec.view.search.acq[VIEW_W-1] ? '0 : acq_view_t'(in_r.rec.view.search.acq);
+  // Start from a clean view when the track marker is still set. The noise
+  // estimate then comes from an earlier search, so the clean view is warm.
+  always_comb begin
+    view_in = acq_view_t'(in_r.rec.view.search.acq);
+    if (in_r.rec.view.search.acq[VIEW_W-1]) begin
+      view_in = '0;
+      view_in.warm = 1'b1;
+    end
+  end
 
   assign level_in = in_r.rec.common.level;
   assign mag_re = sample_mag(in_r.sample.re);
@@ -229,7 +237,7 @@ module fol_acq
       run_r <= 1'b0;
       full_r <= 1'b0;
       warm_r <= 1'b0;
-      cand_in_r <= 1'b0;
+      noise_run_r <= 1'b0;
       cand_live_r <= 1'b0;
       commit_r <= 1'b0;
       view_r <= '0;
@@ -244,8 +252,9 @@ module fol_acq
     end else if (cyc_r == '0) begin
       run_r <= in_run;
       full_r <= full_new;
-      warm_r <= fill_new == ACQ_FILL_W'(ACQ_FILL_MAX);
-      cand_in_r <= view_in.cand_valid;
+      warm_r <= view_in.warm || (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX));
+      noise_run_r <= full_new && !view_in.cand_valid
+                  && (!view_in.warm || (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX)));
       cand_live_r <= view_in.cand_valid && !decide;
       commit_r <= decide && pass;
       view_r <= view_in;
@@ -414,10 +423,12 @@ module fol_acq
   always_comb begin
     view_next = view_r;
     view_next.marker = 1'b0;
+    view_next.warm = warm_r;
+    view_next.reserved = 1'b0;
     view_next.level_frac = lx_new_r[ACQ_LEVEL_FRAC_W-1:0];
     if (full_r) begin
       view_next.prev_metric = metric_r;
-      if (!cand_in_r) begin
+      if (noise_run_r) begin
         view_next.noise_frac = nx_new[ACQ_NOISE_FRAC_W-1:0];
       end
       if (capture) begin
@@ -426,8 +437,8 @@ module fol_acq
         view_next.cand_metric = metric_r;
         view_next.cand_minus = view_r.prev_metric;
         view_next.cand_plus = '0;
-        view_next.cand_d_re = ACQ_DIFF_W'(diff_re_r >>> 8);
-        view_next.cand_d_im = ACQ_DIFF_W'(diff_im_r >>> 8);
+        view_next.cand_d_re = ACQ_DIFF_W'(diff_re_r >>> ACQ_DIFF_SHIFT);
+        view_next.cand_d_im = ACQ_DIFF_W'(diff_im_r >>> ACQ_DIFF_SHIFT);
         view_next.cand_s_re = seg_re_r[ACQ_SEGS-1];
         view_next.cand_s_im = seg_im_r[ACQ_SEGS-1];
         view_next.lead_corr = '0;
@@ -452,8 +463,8 @@ module fol_acq
       view_out_r  <= '0;
       noise_out_r <= '0;
     end else if (cyc_r == CYC_CAPTURE) begin
-      view_out_r <= view_next;
-      noise_out_r <= (full_r && !cand_in_r) ? nx_new[NX_W-1:ACQ_NOISE_FRAC_W] : nx_r[NX_W-1:ACQ_NOISE_FRAC_W];
+      view_out_r  <= view_next;
+      noise_out_r <= noise_run_r ? nx_new[NX_W-1:ACQ_NOISE_FRAC_W] : nx_r[NX_W-1:ACQ_NOISE_FRAC_W];
     end
   end
 
@@ -503,6 +514,8 @@ module fol_acq
   logic signed [ACQ_METRIC_W+1:0] para_num;
   logic signed [ACQ_METRIC_W+2:0] para_den;
   logic [DIV_W-1:0] div_trial;
+  logic [ACQ_METRIC_W:0] para_mag;
+  logic para_clip;
 
   assign para_num = $signed({2'b00, view_in.cand_plus}) - $signed({2'b00, view_in.cand_minus});
   assign para_den = ($signed(
@@ -514,6 +527,14 @@ module fol_acq
   ) <<< 1);
   assign div_trial = div_rem_r << 1;
 
+  // Put the peak half a sample toward the larger neighbour when the three
+  // metrics give no vertex within half a sample (den < 2 or a quotient of 16
+  // or more)
+  assign para_mag = para_num < 0 ? (ACQ_METRIC_W + 1)'(-para_num) : (ACQ_METRIC_W + 1)'(para_num);
+  assign para_clip = (para_num != 0) && ((para_den <= 0) || ($signed(
+      {2'b00, para_mag, 1'b0}
+  ) >= (ACQ_METRIC_W + 4)'(para_den)));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       div_busy_r <= 1'b0;
@@ -522,6 +543,7 @@ module fol_acq
       div_den_r  <= '0;
       div_quot_r <= '0;
       div_neg_r  <= 1'b0;
+      div_clip_r <= 1'b0;
     end else if (cyc_r == '0) begin
       div_busy_r <= 1'b1;
       div_step_r <= '0;
@@ -529,6 +551,7 @@ module fol_acq
       div_den_r  <= para_den[ACQ_METRIC_W+2] ? '0 : DIV_W'(para_den);
       div_quot_r <= '0;
       div_neg_r  <= para_num < 0;
+      div_clip_r <= para_clip;
     end else if (div_busy_r) begin
       if (div_trial >= div_den_r && div_den_r != '0) begin
         div_rem_r  <= div_trial - div_den_r;
@@ -574,7 +597,10 @@ module fol_acq
   track_view_t track_init;
   fe_tok_t tok_next;
 
-  assign delta = div_neg_r ? -$signed({1'b0, div_quot_r}) : $signed({1'b0, div_quot_r});
+  logic [DELTA_W-2:0] quotient;
+
+  assign quotient = div_clip_r ? (DELTA_W - 1)'(16) : div_quot_r;
+  assign delta = div_neg_r ? -$signed({1'b0, quotient}) : $signed({1'b0, quotient});
 
   always_comb begin
     sync_init = '0;

@@ -37,6 +37,14 @@ interpolant at integer t is therefore the peak of h0 for symbol t − 2 (the
 Laurent representation is given in the thesis "Reduced-Complexity Coded GMSK
 Systems Using Iterative Decoding", section 2.1.2).
 
+Acquisition range
+~~~~~~~~~~~~~~~~~
+
+fol_acq acquires a burst with a carrier frequency offset of up to ±0.02
+cycle per symbol (±2% of the symbol rate), any carrier phase and any timing
+offset. The carrier loop follows a Doppler rate up to ``doppler_rate_max``
+from there.
+
 Registers used
 ~~~~~~~~~~~~~~
 
@@ -132,8 +140,14 @@ view).
      - 115:71
      - metrics at the peak, one sample before and one after, 15 bits each
    * - cand_d_re, cand_d_im
-     - 70:41
-     - differential sum D of the peak, 15 bits signed each
+     - 70:43
+     - differential sum D of the peak, 14 bits signed each
+   * - warm
+     - 42
+     - the noise estimate is settled and detection is allowed
+   * - reserved
+     - 41
+     - 0
    * - cand_s_re, cand_s_im
      - 40:19
      - segment-3 correlation of the peak, 11 bits signed each
@@ -190,8 +204,10 @@ The sync slice occupies track-view bits 415:256 and is laid out as follows
 The view marker bit sits at the same position in both views. When fol_acq
 sees a channel in search mode whose view bit 415 is 1, the view still holds
 track state, and fol_acq processes the sample as if the whole search view
-were 0. This is how the search view starts clean after fol_mf returns the
-channel to search. The idle record (all zeros) is a clean search view.
+were 0 except warm, which is 1. This is how the search view starts clean
+after fol_mf returns the channel to search, after a burst or a failed
+verification, with the noise estimate of the earlier search. The idle record
+(all zeros) is a clean search view with warm 0.
 
 Acquisition, sample by sample
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,8 +227,9 @@ x < 0. The level then follows the mean magnitude. With
 ``level_frac = Lx' mod 32``.
 
 **2. History.** hist[j] takes hist[j − 1] for j = 63 down to 1, and hist[0]
-takes the new code. ``fill' = min(fill + 1, 128)``. The history is full when
-fill' is 64 or more. While it is not full, steps 3 to 6 are skipped,
+takes the new code. ``fill' = min(fill + 1, 128)``, and warm becomes 1 when
+fill' = 128 (warm' below is its value after this step). The history is full
+when fill' is 64 or more. While it is not full, steps 3 to 6 are skipped,
 prev_metric is set to 0 and the noise estimate is not updated.
 
 **3. Correlation.** With q(j) the value of hist[j] and r(k) = acq_ref[k]
@@ -233,8 +250,8 @@ of C_s fit in 11 bits. From them:
 The metric adds the magnitude of the differential sum to the non-coherent
 energy. When the segments carry a preamble, D is a phase-rotated sum of
 their products, so the term recovers part of the gain that the non-coherent
-combination loses. The candidate stores ``D_re >> 8`` and ``D_im >> 8``
-(15 bits signed each, no saturation needed).
+combination loses. The candidate stores ``D_re >> 9`` and ``D_im >> 9``
+(14 bits signed each, no saturation needed).
 
 **4. Candidate aging and commit.** If a candidate was held as read, its age
 becomes ``a = cand_age + 1``. Then:
@@ -252,7 +269,7 @@ becomes ``a = cand_age + 1``. Then:
   to step 5 as if no candidate had been held.
 
 **5. Threshold and capture.** With ``Nx = noise·256 + noise_frac`` as read,
-the sample crosses the threshold when fill' = 128 and
+the sample crosses the threshold when warm' is 1 and
 ``M·4096 >= acq_thr·Nx``. A crossing sample becomes the candidate when no
 candidate is held or when M is greater than cand_metric. Capture sets
 cand_valid = 1, cand_age = 0, cand_metric = M, cand_minus = prev_metric as
@@ -263,9 +280,9 @@ When no candidate is held after this step, cand_valid is 0 and the other
 candidate fields keep the values read.
 
 **6. Noise estimate and previous metric.** When no candidate was held as read,
-the noise estimate is updated with the shift
-``k = min(noise_shift, 3)`` while fill' < 128 and ``k = noise_shift``
-afterwards:
+and either warm was 0 as read or fill' = 128, the noise estimate is updated
+with the shift ``k = min(noise_shift, 3)`` while warm' is 0 and
+``k = noise_shift`` once it is 1:
 
 ``Nx' = Nx + ((256·M − Nx) >> k)``, ``noise = Nx' >> 8``,
 ``noise_frac = Nx' mod 256``.
@@ -275,7 +292,13 @@ Then ``prev_metric = M``.
 The level estimate and the noise estimate of the common part change only in
 search mode. They keep their values through a burst and are where the next
 search starts from, while the fraction bits, the history and the fill count
-start again from 0.
+start again from 0 and warm starts at 1. The channel can therefore detect
+again as soon as the history is full, 64 samples after fol_mf returns it to
+search. A burst that starts one minimum guard (8 symbols) after the previous
+burst or after a failed verification is detected. The noise estimate is left
+alone until fill' = 128 after such a clean start, since the history may
+already hold the next preamble before then. After a channel reset, warm is 0
+and detection waits for fill' = 128.
 
 Detection
 ~~~~~~~~~
@@ -306,9 +329,18 @@ angles are computed by the CORDIC below, in units of 2^-16 cycle:
 
 The timing comes from a parabola through the three metrics. With
 ``num = cand_plus − cand_minus`` and
-``den = 2·(2·cand_metric − cand_minus − cand_plus)`` (always 2 or more),
-``q = floor(32·|num| / den)`` (0 to 16) and ``δ = q`` if num >= 0, else −q.
-The peak lies at n_p + δ/32 samples. The sync slice is then:
+``den = 2·(2·cand_metric − cand_minus − cand_plus)``,
+
+- q = 0 when num = 0,
+- q = 16 when num ≠ 0 and den < 2,
+- ``q = min(floor(32·|num| / den), 16)`` otherwise,
+
+and ``δ = q`` if num >= 0, else −q. The peak lies at n_p + δ/32 samples.
+A denominator below 2 or a quotient above 16 means that a neighbour of the
+captured sample has the larger metric. This happens when the peak arrives
+on the last sample before warm becomes 1, so that the next sample is
+captured with the peak as cand_minus. The peak is then placed half a sample
+toward the larger neighbour. The sync slice is then:
 
 .. list-table::
    :header-rows: 1
@@ -402,16 +434,41 @@ another lead (a burst of another profile, for example). Only a candidate
 that passes the lead check switches the channel to the track view. If it
 was still a false alarm, fol_mf rejects it after the lead group and its
 four-symbol filter delay, about 24 samples later, and the search restarts
-clean with 128 samples of warm-up. The lead check needs the first
+clean and detects again once it has 64 samples of history. The lead check needs the first
 LEAD_LEN − 9 lead symbols, which is why LEAD_LEN must be at least 24.
 
-Choose ``acq_thr`` for the false-alarm rate you can afford. On the
-reference model in noise alone, with ``noise_shift = 8`` and the recommended
-reference, a threshold of 4.5 (``acq_thr = 72``) crossed on 8e-5 of the
-samples and 4.0 (64) on 3.5e-4. In the same runs at an Es/N0 of 0 dB, 73 of
-80 bursts were detected at the right sample with a threshold of 4.5. The
-misses were bursts that never crossed and noise detections committed before
-the burst, which then blocked it.
+Choose ``acq_thr`` for the false-alarm rate you can afford. The reset
+values, a threshold of 4.5 (``acq_thr = 72``) and ``noise_shift = 8``, are
+the settings the figures below were measured with. Keep ``noise_shift`` at 6
+or more, because a shorter average lets the rising edge of a preamble lift
+the estimate above the peak. The noise estimate is scaled to the reference,
+so reset the channels after you load a new ``ACQ_REF``.
+
+The figures below were measured on the reference model with the reset
+settings. Each burst used the K = 64 profile with ``LEAD_LEN`` = 24 and
+``VERIFY_THR`` = 8,192, without fade compensation, and followed 300 to 600
+samples of noise from a reset record. Carrier offsets were uniform within the
+acquisition range, phase and timing uniform. There were 1,000 bursts at an
+Es/N0 of 0 dB and 320,000 samples of noise alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Figure
+     - Measured
+   * - Bursts with no commit within 1.5 samples of the preamble peak
+     - 5.1%
+   * - Bursts with no job that starts on the first data symbol
+     - 21% (12.3% failed verification)
+   * - Threshold crossings per sample, noise alone
+     - 8.2e-5
+   * - Commits per sample, noise alone
+     - 6.3e-5 (17 of 20 failed verification)
+
+The misses at the commit are bursts that never crossed, candidates dropped
+by the lead check, and noise detections committed shortly before the burst,
+which then blocked it.
 
 The lead check is differential on 2-bit samples, so at low SNR it is weak.
 Its pass rule only rejects leads that correlate clearly negatively with the

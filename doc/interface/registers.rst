@@ -126,12 +126,12 @@ the offset shown plus 4·n, except for the profile copies.
    * - 0x044
      - ``ACQ_THR``
      - RW
-     - 0
+     - 72
      - ``acq_thr``, bits 15:0
    * - 0x048
      - ``NOISE_SHIFT``
      - RW
-     - 0
+     - 8
      - ``noise_shift``, bits 3:0
    * - 0x04C
      - ``LOOP_GAIN``
@@ -563,9 +563,10 @@ Front-end settings and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each setting drives the ``cfg_t`` field named in the register map. Its
-meaning is given in the section of the unit that uses it. The loop, fade and
-LLR settings (``LOOP_GAIN`` to ``LLR_SCALE_MAX``) reset to the settings
-that the link measurements on the model were made with. The tables and the
+meaning is given in the section of the unit that uses it. The acquisition
+settings (``ACQ_THR`` and ``NOISE_SHIFT``) and the loop, fade and LLR
+settings (``LOOP_GAIN`` to ``LLR_SCALE_MAX``) reset to the settings that the
+link measurements on the model were made with. The tables and the
 other settings reset to 0, so you must load them before enabling the block.
 
 ``LOOP_GAIN`` holds five 4-bit fields: ``carrier_kp`` in bits 3:0,

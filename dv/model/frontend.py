@@ -45,8 +45,10 @@ SEARCH_VIEW = Layout(VIEW_W, [
     ("cand_metric", 115, 101, False),
     ("cand_minus", 100, 86, False),
     ("cand_plus", 85, 71, False),
-    ("cand_d_re", 70, 56, True),
-    ("cand_d_im", 55, 41, True),
+    ("cand_d_re", 70, 57, True),
+    ("cand_d_im", 56, 43, True),
+    ("warm", 42, 42, False),
+    ("reserved", 41, 41, False),
     ("cand_s_re", 40, 30, True),
     ("cand_s_im", 29, 19, True),
     ("lead_corr", 18, 9, True),
@@ -96,6 +98,10 @@ LOOP_FIRST_ERR = 8
 LOOP_NARROW = (128, 256)
 
 
+ACQ_THR_RESET = 72
+NOISE_SHIFT_RESET = 8
+
+
 def default_acq_ref(preamble=tx.DEFAULT_PREAMBLE):
     return gmsk.acq_reference(tx.pattern_signs(preamble, tx.PREAMBLE_LEN))
 
@@ -104,8 +110,8 @@ def default_acq_ref(preamble=tx.DEFAULT_PREAMBLE):
 class Config:
     """Fields of cfg_t that the front end reads, with the same names.
 
-    The defaults are the settings the tests load, not the reset values (see
-    reset_config).
+    The defaults are the settings the tests load. The acquisition settings
+    equal their reset values, the others differ from them (see reset_config).
     """
 
     enable: int = 1
@@ -113,8 +119,8 @@ class Config:
     ch_profile: list = field(default_factory=lambda: [0] * NUM_CH)
     preamble: int = tx.DEFAULT_PREAMBLE
     acq_ref: list = field(default_factory=default_acq_ref)
-    acq_thr: int = 64
-    noise_shift: int = 6
+    acq_thr: int = ACQ_THR_RESET
+    noise_shift: int = NOISE_SHIFT_RESET
     mf_coef: list = field(default_factory=gmsk.mf_table)
     carrier_kp: int = CARRIER_KP
     carrier_ki: int = CARRIER_KI
@@ -146,8 +152,8 @@ def reset_config(fade_en=True):
     The loop, fade and LLR settings reset to the defaults above, the
     tables and the other settings to 0.
     """
-    return Config(enable=0, ch_enable=[0] * NUM_CH, preamble=0, acq_ref=[(0, 0)] * 64, acq_thr=0,
-                  noise_shift=0, mf_coef=[0] * 16, fade_en=fade_en)
+    return Config(enable=0, ch_enable=[0] * NUM_CH, preamble=0, acq_ref=[(0, 0)] * 64, acq_thr=ACQ_THR_RESET,
+                  noise_shift=NOISE_SHIFT_RESET, mf_coef=[0] * 16, fade_en=fade_en)
 
 
 def profile_words(profile):
@@ -347,11 +353,12 @@ def detection_sync_slice(cand, lead_len):
 
     num = cand["cand_plus"] - cand["cand_minus"]
     den = 2 * (2 * cand["cand_metric"] - cand["cand_minus"] - cand["cand_plus"])
-    if den < 2:
-        raise ValueError(f"timing parabola denominator {den} is below 2")
-    q = (32 * abs(num)) // den
-    if q > 16:
-        raise ValueError(f"timing parabola quotient {q} is above 16 (num {num}, den {den})")
+    if num == 0:
+        q = 0
+    elif den < 2:
+        q = 16
+    else:
+        q = min((32 * abs(num)) // den, 16)
     delta = q if num >= 0 else -q
     pos = 16384 * delta if delta >= 0 else 16384 * (32 + delta)
 
@@ -376,6 +383,7 @@ def acq_step(tok, cfg):
     sv = SEARCH_VIEW.unpack(view)
     if sv["marker"]:
         sv = SEARCH_VIEW.unpack(0)
+        sv["warm"] = 1
     profile = cfg.candidate_profile(tok.ch)
     extra = {}
 
@@ -395,6 +403,9 @@ def acq_step(tok, cfg):
     sv["hist"] = hist
     fill = min(sv["fill"] + 1, 128)
     sv["fill"] = fill
+    warm_as_read = sv["warm"] == 1
+    warm = warm_as_read or fill == 128
+    sv["warm"] = int(warm)
     if fill < 64:
         sv["prev_metric"] = 0
         tok = replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)
@@ -440,16 +451,18 @@ def acq_step(tok, cfg):
 
     # Compare with the noise-scaled threshold
     nx = common["noise"] * 256 + sv["noise_frac"]
-    crossing = fill == 128 and metric * 4096 >= cfg.acq_thr * nx
+    crossing = warm and metric * 4096 >= cfg.acq_thr * nx
     if crossing and (not held or metric > sv["cand_metric"]):
         sv.update(cand_valid=1, cand_age=0, cand_metric=metric, cand_minus=sv["prev_metric"],
-                  cand_plus=0, cand_d_re=d_re >> 8, cand_d_im=d_im >> 8, cand_s_re=s_re, cand_s_im=s_im,
+                  cand_plus=0, cand_d_re=d_re >> 9, cand_d_im=d_im >> 9, cand_s_re=s_re, cand_s_im=s_im,
                   lead_corr=0, lead_energy=0)
         extra["captured"] = True
 
-    # Track the noise while no candidate is held
-    if not held_as_read:
-        shift = min(cfg.noise_shift, 3) if fill < 128 else cfg.noise_shift
+    # Track the noise while no candidate is held. After a clean start out of
+    # a burst, wait for fill' = 128, since the history may hold the next
+    # preamble before then.
+    if not held_as_read and (fill == 128 or not warm_as_read):
+        shift = cfg.noise_shift if warm else min(cfg.noise_shift, 3)
         nx = nx + ((256 * metric - nx) >> shift)
         common["noise"] = nx >> 8
         sv["noise_frac"] = nx % 256

@@ -111,7 +111,9 @@ async def acq_noise_alone(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def acq_preamble_like_noise(dut):
     """A preamble followed by the wrong lead is held as a candidate and dropped, never detected."""
-    cfg = fe_unit.unit_config()
+    # Keep the threshold and averaging this case was drawn for. The data after
+    # the wrong lead crosses the reset threshold on correlation sidelobes.
+    cfg = fe_unit.unit_config(acq_thr=64, noise_shift=6)
     drv = fe_unit.SlotDriver(dut, cfg)
     await drv.start()
     rng = np.random.default_rng(13)
@@ -213,6 +215,41 @@ async def acq_random_config(dut):
                                              stop_on_detect=False, label=f"batch {batch}")
         dut._log.info("thr %d shift %d lead %d: %d candidate events, detection at %s", thr, shift,
                       lead_len, len(events), detect_at)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def acq_parabola_edges(dut):
+    """Commits whose three metrics give no vertex within half a sample clamp the timing to half a sample."""
+    cfg = fe_unit.unit_config()
+    drv = fe_unit.SlotDriver(dut, cfg)
+    await drv.start()
+    commit_age = 2 * (cfg.prof[0][0].lead_len - 7)
+
+    # Metrics before, at and after the peak, with the timing fraction they must give
+    cases = [
+        ((900, 700, 300), -16),
+        ((300, 700, 900), 16),
+        ((500, 500, 500), 0),
+        ((400, 400, 400 + 1), 16),
+        ((32767, 100, 32767), 0),
+        ((0, 100, 32767), 16),
+        ((650, 700, 500), -9),
+    ]
+    for index, ((minus, metric, plus), want) in enumerate(cases):
+        view = fe.SEARCH_VIEW.pack({
+            "hist": 0x5A3C_96E1 * (1 << 90) + 777, "fill": 128, "warm": 1, "prev_metric": 321, "cand_valid": 1,
+            "cand_age": commit_age - 1, "cand_metric": metric, "cand_minus": minus, "cand_plus": plus,
+            "cand_d_re": 1200, "cand_d_im": -300, "cand_s_re": 150, "cand_s_im": 90,
+            "lead_corr": 40, "lead_energy": 200,
+        })
+        rec = fe.make_rec({"level": 300, "noise": 500}, view)
+        detect_at, out, want_tok, _ = await feed(drv, cfg, [(120, -40)], ch=11, rec=rec, label=f"case {index}")
+        assert detect_at == 0, f"case {index}: the candidate did not commit"
+        delta = want_tok.extra["delta"]
+        st = fe.SYNC_SLICE.unpack(fe.sync_slice(fe.rec_view(out)))
+        dut._log.info("metrics %d, %d, %d: timing fraction %d/32, pos %d, sym_next %d", minus, metric, plus,
+                      delta, st["pos"], st["sym_next"])
+        assert delta == want and decode_timing(st) == want, f"case {index}: fraction {delta}, expected {want}"
 
 
 def test_acq():

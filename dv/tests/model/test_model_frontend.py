@@ -239,11 +239,6 @@ def test_register_writes_encoding():
     assert words[5] == 101 | (42 << 16)
 
 
-@pytest.mark.xfail(
-    strict=True,
-    reason="known issue: search needs 64 symbols of history after a burst, so an 8-symbol guard "
-    "loses the next burst",
-)
 def test_back_to_back_minimum_guard():
     # Both bursts of a pair separated by the minimum guard must be received.
     rng = np.random.default_rng(36)
@@ -380,3 +375,23 @@ def test_fade_first_lead_strobe():
     # Check that the strobe passes at unit gain and the later interpolant sees the new estimate
     assert out.interp[0] == (1280, 0)
     assert out.interp[1] == ((640 * 1000 + 512) >> 10, (640 * -300 + 512) >> 10) == (625, -187)
+
+
+@pytest.mark.parametrize("minus, metric, plus, delta", [
+    (900, 700, 300, -16),
+    (300, 700, 900, 16),
+    (500, 500, 500, 0),
+    (400, 400, 401, 16),
+    (0, 100, 32767, 16),
+    (650, 700, 500, -9),
+    (100, 700, 100, 0),
+])
+def test_parabola_without_vertex_clamps(minus, metric, plus, delta):
+    cand = {"cand_metric": metric, "cand_minus": minus, "cand_plus": plus, "cand_d_re": 0, "cand_d_im": 0,
+            "cand_s_re": 0, "cand_s_im": 0}
+    word, info = frontend.detection_sync_slice(cand, 24)
+    st = frontend.SYNC_SLICE.unpack(word)
+    print(f"metrics {minus}, {metric}, {plus}: fraction {info['delta']}/32, pos {st['pos']}")
+    assert info["delta"] == delta
+    assert st["sym_next"] == (delta < 0)
+    assert st["pos"] == 16384 * (delta if delta >= 0 else 32 + delta)

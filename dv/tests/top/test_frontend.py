@@ -2,6 +2,7 @@
 
 import os
 from pathlib import Path
+from unittest.mock import patch
 
 import cocotb
 import numpy as np
@@ -283,6 +284,52 @@ async def false_alarm(dut):
     await case.run()
 
 
+def match_in_order(plan):
+    """Pair the model's bursts with the channel's real bursts in order.
+
+    The usual pairing by sample window needs a gap of 64 samples or more
+    between parts, which the minimum guard does not leave.
+    """
+    owners = [part for part in plan.parts if not part.false_alarm]
+    plan.matched = [(spilled, owners[n] if n < len(owners) else None) for n, spilled in enumerate(plan.run.bursts)]
+    return plan.matched
+
+
+class GuardCase(FrontEndCase):
+    def prepare(self):
+        with patch.object(fe_checks, "match_bursts", match_in_order):
+            super().prepare()
+
+
+@cocotb.test()
+async def minimum_guard(dut):
+    """Bursts that follow a burst or a dropped false alarm after the minimum guard of 8 symbols."""
+    profile = profile_with()
+    cut = burst.PREAMBLE_LEN + profile.lead_len - 8
+    plans = [
+        ChannelPlan(12, [Part(profile, lead_in=80, frac=0.3, phase=0.6, freq=0.007, esn0_db=14.0, tail=0),
+                         Part(profile, lead_in=0, frac=0.0, phase=-1.9, freq=-0.011, esn0_db=14.0, tail=0),
+                         Part(profile, lead_in=0, frac=0.0, phase=2.7, freq=0.015, esn0_db=14.0)]),
+        ChannelPlan(13, [Part(profile, lead_in=90, frac=0.8, phase=-0.4, freq=-0.005, esn0_db=14.0, cut_after=cut),
+                         Part(profile, lead_in=0, frac=0.5, phase=1.3, freq=0.012, esn0_db=14.0)]),
+    ]
+    case = GuardCase(dut, 36, plans, {0: profile})
+    await case.bring_up()
+    case.prepare()
+
+    # Check that the stimulus really leaves the minimum guard before each burst
+    false_alarm = plans[1].run.false_alarms
+    gap = plans[1].parts[1].start - false_alarm[0] if false_alarm else None
+    dut._log.info("ch 13: false alarm dropped at sample %s, next burst %s samples later", false_alarm, gap)
+    if gap is None or gap > 2 * burst.GUARD_MIN:
+        case.env.error(f"stimulus: ch 13 burst starts {gap} samples after the dropped false alarm")
+    await case.drive()
+    await case.check_front_end_counters()
+    await case.wait_decoded()
+    await case.check_final_registers()
+    case.finish()
+
+
 @cocotb.test()
 async def same_symbol(dut):
     """Eight channels start a burst in the same symbol, in consecutive channelizer slots."""
@@ -346,8 +393,9 @@ async def llr_saturation(dut):
 
 
 # pytest entry points
-FULL_TESTS = ["one_channel_clean", "interleaved_awgn", "false_alarm", "same_symbol", "llr_saturation"]
-LEAN_TESTS = ["one_channel_clean", "false_alarm", "same_symbol"]
+FULL_TESTS = ["one_channel_clean", "interleaved_awgn", "false_alarm", "minimum_guard", "same_symbol",
+              "llr_saturation"]
+LEAN_TESTS = ["one_channel_clean", "false_alarm", "minimum_guard", "same_symbol"]
 
 
 def _run(build_name, testcase, file_list, parameters, features):

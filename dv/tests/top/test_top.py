@@ -110,11 +110,6 @@ class Traffic:
             self.env.error(f"spilled LLRs and headers were not compared: {self.model_error}", defer=True)
 
 
-# Detection threshold and noise averaging for the noise lead-ins used here. The
-# register defaults let the noise before a burst cross the threshold.
-ACQ_SETTINGS = {"acq_thr": 72, "noise_shift": 8}
-
-
 async def bring_up(dut, seed, profiles, channels, frame_cycles=FAST_FRAME, layout=None, ch_profile=None,
                    backpressure=False):
     env = Env(dut, seed, layout=layout, frame_cycles=frame_cycles)
@@ -122,7 +117,7 @@ async def bring_up(dut, seed, profiles, channels, frame_cycles=FAST_FRAME, layou
         env.mem.set_backpressure(seed)
     await env.reset()
     await env.wait_ready()
-    cfg = front_end_config(fade_en=FADE_EN, **ACQ_SETTINGS)
+    cfg = front_end_config(fade_en=FADE_EN)
     await env.configure(cfg, profiles, channels, ch_profile)
     dut._log.info("configured channels %s", channels)
     return env, cfg
@@ -240,7 +235,7 @@ async def profile_commit(dut):
     early = Traffic(env, 17)
     for ch in (2, 3):
         early.add(ch, old)
-    late_cfg = front_end_config(fade_en=FADE_EN, **ACQ_SETTINGS)
+    late_cfg = front_end_config(fade_en=FADE_EN)
     late_cfg.ch_profile = list(cfg.ch_profile)
     late_cfg.prof[1] = [newer, newer]
     late = Traffic(env, 18)
