@@ -7,7 +7,7 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = Path(os.environ.get("FOL_BUILD_DIR", ROOT / "build"))
+BUILD = Path(os.environ.get("FOL_BUILD_DIR", ROOT / "build")).resolve()
 RTL = ROOT / "rtl"
 
 # A mutant run points FOL_RTL_DIR at a patched copy of rtl/
