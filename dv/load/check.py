@@ -17,6 +17,23 @@ COUNTERS = ["OVERFLOW", "DETECT", "FALSE_ALARM", "RING_FULL", "PEND_DROP", "SPIL
             "ABORTED", "FETCH_ERR", "JOB_DONE", "OUT_ERR", "EARLY_STOP", "CRC_FAIL"]
 # Counters that must stay at 0 in every case
 LOSSES = ["OVERFLOW", "RING_FULL", "SPILL_ERR", "ABORTED", "FETCH_ERR", "OUT_ERR"]
+# Decoder budget in engine cycles per information bit per iteration
+ENGINE_BUDGET = 12.0
+MISSED_TEXT = "bursts were missed"
+
+
+class MissedBursts(AssertionError):
+    """The only failures of a run are bursts that acquisition missed."""
+
+
+def raise_failures(failures):
+    """Raise MissedBursts if every failure is a missed burst, AssertionError for anything else."""
+    if not failures:
+        return
+    summary = f"{len(failures)} failures, first: " + "; ".join(failures[:5])
+    if all(MISSED_TEXT in text for text in failures):
+        raise MissedBursts(summary)
+    raise AssertionError(summary)
 
 
 class Log:
@@ -74,7 +91,8 @@ def wide_counter(log, section, low_name):
 
 
 def fetch_backlog(log, layout):
-    """Deepest count of headers written and not yet fetched, and the headers never fetched.
+    """Deepest count of headers written and not yet fetched, the headers never
+    fetched and the headers fetched more than once.
 
     A header write is a job entry on its way to the queue, and the fetch read
     that starts at it takes the job out. A header written again at a position
@@ -83,20 +101,33 @@ def fetch_backlog(log, layout):
     ring_end = layout["ring_base"] + gen.NUM_CH * layout["ring_size"] * gen.PAGE
     events = []
     for cycle, ident, address, beats in log.writes:
-        if ident == 0 and beats == records.HDR_BYTES // 8 and layout["ring_base"] <= address < ring_end:
-            events.append((cycle, 0, address))
+        if ident != 0 or not layout["ring_base"] <= address < ring_end:
+            continue
+        kind = 0 if beats == records.HDR_BYTES // 8 else 2
+        events.append((cycle, kind, address, beats))
     for cycle, ident, address, beats in log.reads:
-        events.append((cycle, 1, address))
+        events.append((cycle, 1, address, beats))
     events.sort()
     waiting = {}
+    fetched = {}
+    twice = []
     deepest = 0
-    for cycle, kind, address in events:
+    for cycle, kind, address, beats in events:
         if kind == 0:
             waiting[address] = cycle
-        else:
-            waiting.pop(address, None)
+            fetched.pop(address, None)
+        elif kind == 2:
+            # A spill write over a fetched header ends it, so a later read there is a symbol burst
+            start = address - address % records.HDR_BYTES
+            for position in range(start, address + 8 * beats, records.HDR_BYTES):
+                fetched.pop(position, None)
+        elif address in waiting:
+            waiting.pop(address)
+            fetched[address] = cycle
+        elif address in fetched:
+            twice.append((cycle, address))
         deepest = max(deepest, len(waiting))
-    return deepest, sorted((cycle, address) for address, cycle in waiting.items())
+    return deepest, sorted((cycle, address) for address, cycle in waiting.items()), twice
 
 
 def check(run_dir, mode="full"):
@@ -157,17 +188,19 @@ def check(run_dir, mode="full"):
         offset = base - layout["dump_start"] + slot * size
         return memory[offset:offset + size]
 
-    head = log.register(3, REGS["REG_COMP_HEAD"]) or 0
+    # Check as many completion slots as the model has jobs, less the drops the mixed case reports
+    head = log.register(3, REGS["REG_COMP_HEAD"])
     slots = 1 << layout["comp_log2"]
-    if head != counts["JOB_DONE"]:
-        failures.append(f"COMP_HEAD {head} differs from CNT_JOB_DONE {counts['JOB_DONE']}")
-    if head > slots:
-        failures.append(f"{head} completions overran the {slots}-entry ring of the run")
-        head = slots
+    want_done = len(jobs) - (counts["PEND_DROP"] if mode == "mixed" else 0)
+    if head != want_done or counts["JOB_DONE"] != want_done:
+        failures.append(f"COMP_HEAD {head} and CNT_JOB_DONE {counts['JOB_DONE']}, expected {want_done} "
+                        f"completions of the model's {len(jobs)} jobs")
+    if want_done > slots:
+        failures.append(f"{want_done} completions overrun the {slots}-entry ring of the run")
     seen = {}
     mismatches = 0
     last_seq = {}
-    for slot in range(head):
+    for slot in range(min(want_done, slots)):
         raw = area(layout["comp_base"], slot, records.COMP_BYTES)
         comp = records.parse_comp(raw)
         key = (comp["ch"], comp["seq"])
@@ -211,11 +244,17 @@ def check(run_dir, mode="full"):
         failures.append(f"{len(missing)} jobs never completed, CNT_PEND_DROP is {counts['PEND_DROP']}")
 
     # Every job entry must be fetched once, except a dropped one
-    backlog, unfetched = fetch_backlog(log, layout)
+    backlog, unfetched, twice = fetch_backlog(log, layout)
+    ring_bytes = layout["ring_size"] * gen.PAGE
+
+    def ring_names(found):
+        return ", ".join(f"ch {(address - layout['ring_base']) // ring_bytes} at {address:#x}"
+                         for _, address in found[:8])
+
     if len(unfetched) > counts["PEND_DROP"]:
-        ring_bytes = layout["ring_size"] * gen.PAGE
-        names = [f"ch {(address - layout['ring_base']) // ring_bytes} at {address:#x}" for _, address in unfetched]
-        failures.append(f"{len(unfetched)} headers were written and never fetched: {', '.join(names[:8])}")
+        failures.append(f"{len(unfetched)} headers were written and never fetched: {ring_names(unfetched)}")
+    if twice:
+        failures.append(f"{len(twice)} headers were fetched twice: {ring_names(twice)}")
 
     # Latency from the burst's last symbol to its completion entry
     comp_end = layout["comp_base"] + slots * records.COMP_BYTES
@@ -242,6 +281,11 @@ def check(run_dir, mode="full"):
         window = log.reg_reads[2]["cycle"][0] - log.reg_reads[1]["cycle"][0]
     total_busy = wide_counter(log, 3, "CNT_BUSY")
     total_bits = wide_counter(log, 3, "CNT_ITER_BITS")
+    if total_busy is None or not total_bits:
+        failures.append("the engine cost could not be measured (CNT_BUSY or CNT_ITER_BITS missing or 0)")
+    elif total_busy > ENGINE_BUDGET * total_bits:
+        failures.append(f"engine cost {total_busy / total_bits:.2f} cycles per information bit per iteration, "
+                        f"over the budget of {ENGINE_BUDGET:.0f}")
 
     report.append(f"case {expected['case']}: {sent} bursts sent, {model_detects} detected by the model, "
                   f"{counts['DETECT']} by the design")
@@ -254,7 +298,8 @@ def check(run_dir, mode="full"):
         report.append(f"engine busy {busy} of {window} cycles in one burst period: {100.0 * busy / window:.1f}%")
     if total_busy is not None and total_bits:
         report.append(f"engine cost {total_busy / total_bits:.2f} cycles per information bit per iteration "
-                      f"({total_busy} busy cycles, {total_bits} bit iterations since the window start)")
+                      f"(budget {ENGINE_BUDGET:.0f}; {total_busy} busy cycles, {total_bits} bit iterations "
+                      f"since the window start)")
     report.append(f"deepest backlog of created jobs not yet fetched: {backlog} "
                   f"(queue of {QUEUE_DEPTH}, the rest in pending slots)")
     if worst[1] is not None:
