@@ -429,10 +429,39 @@ module fol_spill_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> i_done.is_hdr)
   else $error("fol_spill_ring: job made by a response that is not a header's");
 
+  // Record each offer and what became of it. The slot outcome is read from the
+  // flags one cycle later, not from the event outputs, so a lost placement counts zero
+  logic              offer_r;
+  logic              direct_r;
+  logic              drop_r;
+  logic              created_r;
+  logic              was_occupied_r;
+  logic [  CH_W-1:0] offer_ch_r;
+  logic              slot_taken;
+  logic [       1:0] outcome_cnt;
+
+  always_ff @(posedge i_clk) begin
+    offer_r        <= i_rst_n && job_state_r == JOB_OFFER;
+    direct_r       <= job_direct && i_job_ready;
+    drop_r         <= o_evt_pend_drop;
+    created_r      <= o_evt_job_created;
+    was_occupied_r <= occupied_r[job_r.ch];
+    offer_ch_r     <= job_r.ch;
+  end
+
+  assign slot_taken  = occupied_r[offer_ch_r] && !was_occupied_r;
+  assign outcome_cnt = 2'(direct_r) + 2'(slot_taken) + 2'(drop_r);
+
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   job_state_r == JOB_OFFER |-> o_evt_job_created != o_evt_pend_drop)
-  else $error("fol_spill_ring: entry of channel %0d both placed and dropped, or neither", job_r.ch);
+                   offer_r |-> outcome_cnt == 2'd1 && created_r == (direct_r || slot_taken))
+  else
+    $error(
+        "fol_spill_ring: entry of channel %0d had %0d outcomes, created %0d",
+        offer_ch_r,
+        outcome_cnt,
+        created_r
+    );
 
   a_offer_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
