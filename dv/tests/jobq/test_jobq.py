@@ -730,6 +730,44 @@ async def aborts_everywhere(dut):
 
 
 @cocotb.test()
+async def decode_ends_behind_held_result(dut):
+    """A decode that finishes while the previous result waits on the port keeps its turn."""
+    ring_size = 1
+    await reset(dut, ring_size)
+    rng = random.Random(505)
+
+    # Finish job 1 at once, so it holds the result port but not the decision bank
+    plan = [
+        (0, 80, {"at": 0, "err": True}),
+        (1, 120, {"at": 16, "iter_limit": 1}),
+        (2, 60, {"at": 32, "iter_limit": 1}),
+    ]
+    jobs = ring_jobs(rng, ring_size, plan)
+    env = Env(dut, rng, ring_size, jobs, max_cycles=40_000, half_cycles=(3, 6),
+              release_delay=(2, 6))
+    env.res_ready_p = 0.0
+    release = []
+
+    # Stall the result port until job 2 has ended its outer half, then 20 cycles more
+    def hold_port(env):
+        job = env.eng_job
+        if not release and job is not None and job.tag == 2 and env.eng_outer and env.eng_phase == "idle":
+            assert int(env.dut.o_res_valid.value), "job 1 result no longer waits on the port"
+            release.append(env.cycle + 20)
+            dut._log.info("job 2 decoded at cycle %d with job 1 still on the port", env.cycle)
+        if release and env.cycle >= release[0]:
+            env.res_ready_p = 0.5
+            return True
+        return False
+
+    env.triggers = [hold_port]
+    await env.run()
+    counts = env.check()
+    assert release, "job 2 never finished its decode during the stall"
+    assert counts.get(SPILL_ERROR) == 1 and env.by_tag[2].result["decoded"] == 1
+
+
+@cocotb.test()
 async def queue_full_and_quiesce(dut):
     """The queue takes 64 entries beyond the later stages, and quiesce holds reads."""
     ring_size = 4
