@@ -361,6 +361,8 @@ async def run_check(dut, k, d, p, lead, f1, f2, iters):
         if int(dut.o_chk_done.value):
             ok = int(dut.o_chk_ok.value)
             await cycle(dut)
+            # Wait one more edge so the bound verdict assertion samples the result first
+            await cycle(dut)
             return ok, cycles
         await cycle(dut)
         cycles += 1
@@ -373,6 +375,12 @@ async def commit_check(dut):
     rng = random.Random(5)
     f1_64, f2_64 = legal_coefficients(64, rng)
     f1_1024, f2_1024 = legal_coefficients(1024, rng)
+
+    # Pick a legal pair with f1 + f2 < N, so f1 + N still sweeps a full permutation
+    f1_low, f2_low = next(
+        (f1, f2) for f1 in range(1, 168) for f2 in range(1, 168 - f1)
+        if profile_ok(64, 40, 5, 24, f1, f2, 6)
+    )
     cases = [
         ("legal K = 64", 64, 40, 5, 24, f1_64, f2_64, 6),
         ("legal K = 1024", 1024, 128, 16, 32, f1_1024, f2_1024, 15),
@@ -389,6 +397,7 @@ async def commit_check(dut):
         ("iteration limit 0", 64, 40, 5, 24, f1_64, f2_64, 0),
         ("f1 = N", 64, 40, 5, 24, 168, f2_64, 6),
         ("f1 = 255, f2 = 84 at N = 168", 64, 40, 5, 24, 255, 84, 6),
+        ("f1 above N, a permutation mod N", 64, 40, 5, 24, f1_low + 168, f2_low, 6),
         ("f2 = N", 64, 40, 5, 24, f1_64, 168, 6),
         ("not a bijection, f2 = 0, f1 even", 64, 40, 5, 24, 2, 0, 6),
         ("not a bijection, f2 missing a prime of N", 1024, 128, 16, 24, f1_1024, 2, 6),
