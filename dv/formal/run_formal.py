@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every SymbiYosys proof under dv/formal and print one line per property."""
+"""Run every SymbiYosys task under dv/formal and print one line per task."""
 
 import argparse
 import re
@@ -63,11 +63,13 @@ def prove(sby, task, build):
     engine = option(sby, task, "engines", None)
     if verdict == "PASS" and mode == "prove":
         reach = f"proved (unbounded, k-induction depth {depth})"
+    elif verdict == "PASS" and mode == "bmc":
+        reach = f"bounded, no failure to depth {depth}"
     elif verdict == "PASS":
-        reach = f"bounded, depth {depth}"
+        reach = f"{mode}, depth {depth}"
     else:
         reach = f"not proved, see {workdir}"
-    line = f"formal: {name:18s} {verdict:7s} {engine}, {reach}, {seconds:.0f} s"
+    line = f"formal: {name:22s} {verdict:7s} {engine}, {reach}, {seconds:.0f} s"
     return line, verdict == "PASS"
 
 
@@ -80,6 +82,9 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     jobs = [(sby, task) for sby in sorted(FORMAL.glob("*/*.sby")) for task in tasks_of(sby)]
+
+    # Start the bounded runs first because they take longest
+    jobs.sort(key=lambda job: option(job[0], job[1], "options", "mode") != "bmc")
     if not jobs:
         print("formal: no proof found")
         return 1
@@ -89,7 +94,7 @@ def main():
     for line, _ in results:
         print(line)
     failed = sum(1 for _, ok in results if not ok)
-    print(f"formal: {len(results) - failed} of {len(results)} proofs passed")
+    print(f"formal: {len(results) - failed} of {len(results)} tasks passed")
     return 1 if failed else 0
 
 

@@ -1,12 +1,19 @@
+[tasks]
+prove
+bmc
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+bmc: mode bmc
+bmc: depth 24
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang fol_pkg.sv fol_ilv_pkg.sv fol_ram_1r1w.sv fol_ilv_chk.sv ilv_bij.sv --top ilv_bij_fv
+prove: read_slang fol_pkg.sv fol_ilv_pkg.sv fol_ram_1r1w.sv fol_ilv_chk.sv ilv_bij.sv --top ilv_bij_fv
+bmc: read_slang -D FOL_BMC fol_pkg.sv fol_ilv_pkg.sv fol_ram_1r1w.sv fol_ilv_chk.sv ilv_bij.sv --top ilv_bij_fv
 prep -top ilv_bij_fv
 setundef -zero -init
 

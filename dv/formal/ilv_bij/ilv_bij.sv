@@ -86,6 +86,7 @@ module ilv_bij_fv
   assert property (@(posedge i_clk) !i_rst_n || !ok || j2 >= u_chk.n_r ||
                    (seen1_r && seen2_r && p1_r != p2_r));
 
+`ifndef FOL_BMC
   // Induction lemmas
   l_state :
   assert property (@(posedge i_clk) !i_rst_n || state <= ST_DONE);
@@ -138,5 +139,6 @@ module ilv_bij_fv
   l_verdict :
   assert property (@(posedge i_clk) !i_rst_n || !late || !same ||
                    (u_chk.chk_r && u_chk.gen_idx_r == j2 + 1'b1) || !u_chk.ok_r);
+`endif
 
 endmodule

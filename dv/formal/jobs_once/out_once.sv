@@ -126,6 +126,7 @@ module out_once_fv
   assert property (@(posedge i_clk) !i_rst_n || !job_done ||
                    (done_cnt_r + 1'b1 == take_cnt_r && u_out.res_r.seq == done_cnt_r));
 
+`ifndef FOL_BMC
   // Induction lemmas
   l_busy :
   assert property (@(posedge i_clk) !i_rst_n ||
@@ -138,5 +139,6 @@ module out_once_fv
 
   l_state :
   assert property (@(posedge i_clk) !i_rst_n || u_out.state_r <= 3'd6);
+`endif
 
 endmodule

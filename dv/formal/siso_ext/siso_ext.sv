@@ -154,6 +154,7 @@ module siso_ext_fv
                    (a1_out.ext_en && a1_out.ext_idx == ref_out.ext_idx &&
                     a1_out.ext_data == ref_out.ext_data));
 
+`ifndef FOL_BMC
   // Keep the state that no a priori value reaches equal in every copy
   // as induction lemmas
   l_apri_bwd_pos_r :
@@ -429,5 +430,6 @@ module siso_ext_fv
   assert property (@(posedge i_clk) !u_ref.ou6_idx_r[0]);
   l_even_pend :
   assert property (@(posedge i_clk) !u_ref.pend_idx_r[0]);
+`endif
 
 endmodule
