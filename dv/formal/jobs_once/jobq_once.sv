@@ -4,7 +4,8 @@ module jobq_once_fv
   import fol_pkg::*;
   import fol_jobq_pkg::*;
 #(
-    parameter int DEPTH = 2
+    parameter int DEPTH = 2,
+    parameter int STEP_LIMIT = 6
 ) (
     input logic                         i_clk,
     input logic                         i_rst_n,
@@ -174,6 +175,7 @@ module jobq_once_fv
   assign at_queue = at_head + SEQ_W'(head_in);
   assign read_entry = u_jobq.u_queue_ram.g_flops.rd_data_r;
 
+`ifndef FOL_BMC
   l_states :
   assert property (@(posedge i_clk) !i_rst_n || (u_jobq.head_r <= 4'd7 && u_jobq.dec_r <= 3'd5 &&
                    u_jobq.ord_cnt_r <= 3'd4 && u_jobq.q_cnt_r <= DEPTH));
@@ -238,5 +240,66 @@ module jobq_once_fv
   l_unseen :
   assert property (@(posedge i_clk) !i_rst_n || pick_seen_r ||
                    (i_pick - at_res >= push_cnt_r - at_res));
+`endif
+
+`ifdef FOL_LIVE
+  logic [AXI_LEN_W:0] r_left_r;
+  logic               half_busy_r;
+  logic               half_late_r;
+  logic [        2:0] dec_prev_r;
+  logic [        3:0] dec_stay_r;
+
+  // Answer every read burst in full, one burst at a time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_left_r <= '0;
+    end else if (ar_valid && i_ar_ready) begin
+      r_left_r <= (AXI_LEN_W + 1)'(ar.len) + 1'b1;
+    end else if (i_r_valid) begin
+      r_left_r <= r_left_r - 1'b1;
+    end
+  end
+
+  always_comb assume (i_ar_ready == (r_left_r == '0));
+  always_comb assume (i_r_valid == (r_left_r != '0));
+  always_comb assume (!i_r_valid || i_r.last == (r_left_r == 1));
+
+  // Finish each half within three cycles and stop early after the second iteration
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_busy_r <= 1'b0;
+      half_late_r <= 1'b0;
+    end else begin
+      half_busy_r <= (half_busy_r || half_start) && !i_half_done;
+      half_late_r <= half_busy_r && !i_half_done;
+    end
+  end
+
+  always_comb assume (!i_half_done || half_busy_r);
+  always_comb assume (!half_late_r || i_half_done);
+  always_comb assume (i_outer_done == (i_half_done && half_outer));
+  always_comb assume (i_crc_ok && i_dec_same);
+
+  // Keep jobs short
+  always_comb assume (!i_job_valid || i_job.size <= RSV_W'(2));
+
+  // Take results, free ring space and release banks at once
+  always_comb assume (i_res_ready && i_free_ready && i_bank_released && !i_quiesce);
+
+  // Count the cycles the decode stage spends in one state with a job. With the
+  // answers above and at most two iterations, a job that stays past the limit never
+  // reaches its result
+  always_ff @(posedge i_clk) begin
+    dec_prev_r <= u_jobq.dec_r;
+    if (!i_rst_n || u_jobq.dec_r == DEC_IDLE || u_jobq.dec_r != dec_prev_r) begin
+      dec_stay_r <= '0;
+    end else if (dec_stay_r != '1) begin
+      dec_stay_r <= dec_stay_r + 1'b1;
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge i_clk) !i_rst_n || dec_stay_r < STEP_LIMIT);
+`endif
 
 endmodule
