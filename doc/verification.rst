@@ -338,14 +338,21 @@ Formal proofs
 Three properties carry the correctness of the decoder side, and each is
 proved with SymbiYosys at the sizes given below and also checked by
 concurrent assertions in every Verilator test that builds the unit. You run
-the proofs with ``make formal``. It runs every ``.sby`` file under
-``dv/formal/``, one folder per property, fails on any result other than a
-pass, a timeout or a missing tool included, and prints one line per proof.
-The proofs read the RTL through ``read_slang`` and state their properties as
-one-expression assertions in harness modules of their own, because the formal
-flow takes no implications or sequences. Where the proof is an induction, the
-harness adds lemmas, which are assertions that are proved along with the
-property.
+the proofs with ``make formal``. It runs every task of every ``.sby`` file
+under ``dv/formal/``, one folder per property, fails on any result other than
+a pass, a timeout or a missing tool included, and prints one line per task
+with its engine and reach. The proofs read the RTL through ``read_slang`` and
+state their properties as one-expression assertions in harness modules of
+their own, because the formal flow takes no implications or sequences. Where
+the proof is an induction, the harness adds lemmas, which are assertions that
+are proved along with the property.
+
+Each proof also has a bounded task (``mode bmc``) that starts from reset and
+reads the harness with ``FOL_BMC`` defined, which leaves the lemmas out. A
+fault that the induction only reports as UNKNOWN, because its first output
+comes after the induction depth, fails the bounded task with a trace from
+reset. A failure of the bounded task is always a property that fails, never a
+lemma that is too strong.
 
 .. list-table::
    :header-rows: 1
@@ -358,29 +365,39 @@ property.
    * - ``siso_ext``
      - fol_siso_out, four copies, full size
      - an extrinsic write never depends on its own a priori input
-     - smtbmc yices, k-induction of depth 4, unbounded
+     - smtbmc yices, k-induction of depth 4, unbounded. Bounded from reset
+       to depth 12.
    * - ``ilv_bij``
      - fol_ilv_chk, full size, every profile
      - an accepted set visits every position below N exactly once, and no
        generated position reaches N
-     - smtbmc yices, k-induction of depth 4, unbounded
+     - smtbmc yices, k-induction of depth 4, unbounded. Bounded from reset
+       to depth 24.
    * - ``jobs_once_jobq``
      - fol_jobq with a 2-entry queue
      - the n-th result is that of the n-th accepted entry, so every accepted
        job gives exactly one result, in order
-     - smtbmc bitwuzla, k-induction of depth 3, unbounded
+     - smtbmc bitwuzla, k-induction of depth 3, unbounded. Bounded from
+       reset to depth 24.
+   * - ``jobs_once_jobq_live``
+     - fol_jobq with a 2-entry queue, fair environment
+     - the decode stage leaves each state within 6 cycles
+     - abc bmc3, bounded from reset to depth 24 only
    * - ``jobs_once_out``
      - fol_out, full size
      - every result taken is published exactly once, in order
-     - smtbmc yices, k-induction of depth 4, unbounded
+     - smtbmc yices, k-induction of depth 4, unbounded. Bounded from reset
+       to depth 16.
    * - ``jobs_once_metrics``
      - fol_siso_acs, both ``MAXSTAR_EN`` settings
      - a new state metric is the best valid sum minus the reference, clamped
        to the metric range, and the 13-bit sums never wrap
-     - smtbmc yices, k-induction of depth 1, unbounded
+     - smtbmc yices, k-induction of depth 1, unbounded. Bounded from reset
+       to depth 3.
 
-On a shared 8-core machine ``make formal`` took between 70 seconds and three
-and a half minutes on four cores, most of it in ``siso_ext``. As a check of
+On the shared 8-core machine under load, ``make formal`` took 155 seconds
+with three jobs, most of it in the bounded tasks of ``siso_ext`` (144 s) and
+``jobs_once_jobq`` (120 s), which it starts first. As a check of
 the harnesses, ``siso_ext`` fails when the inner branch totals take the a
 priori value, ``ilv_bij`` fails when the checker drops its compare with the
 address written in the previous cycle, and ``jobs_once_jobq`` fails when a
@@ -437,9 +454,21 @@ it belongs to an accepted entry and that the picked entry's result carries
 its channel. The lemmas number the jobs held in the result register, the
 decode stage, the order queue, the fetch stage and the queue RAM. The proof
 runs at a queue depth of 2 (the unit's ``DEPTH`` parameter). It leaves out
-the depths from 3 to 64, which change only the pointer widths, and it does
-not show progress, which the unit and top-level tests cover with their
-watchdogs.
+the depths from 3 to 64, which change only the pointer widths.
+
+Progress is a bounded check of its own (task ``jobq_live``, harness read with
+``FOL_LIVE``). It adds a fair environment: every read burst is answered in
+full, one burst at a time, the engine ends each half within three cycles of
+its start and reports CRC pass and no change, so a decode stops after its
+second iteration, results are taken, ring space is freed and banks are
+released at once, quiesce stays low and a job holds at most two ring units.
+Aborts stay free. Under these answers no decode state needs more than a few
+cycles, so the harness counts the cycles that the decode stage stays in one
+state with a job and asserts ``a_progress``, that the count stays below 6.
+Together with the two-iteration limit this bounds the time from the start of
+a decode to its result. The check runs from reset to depth 24 and is not an
+unbounded proof. It does not cover a job that waits in the queue or the
+fetch stage, which the unit and top-level tests cover with their watchdogs.
 
 The fol_out proof offers results numbered in order and holds each until it is
 taken, as fol_jobq does. It shows that a result is taken only after the
@@ -474,16 +503,16 @@ applied to copies, never to the product RTL. You can repeat a case by copying
 ``rtl/`` and ``dv/formal/`` side by side into a folder of your own, editing
 the copy and running ``sby`` on the copied ``.sby`` file, or by running a
 unit test with ``FOL_RTL_DIR`` and ``FOL_BUILD_DIR`` set to absolute paths.
-An unmodified copy passes all five proofs.
+An unmodified copy passes every task of the five proofs.
 
 At the depths the proofs use (1 to 4), the base case ends before a planted
 fault can show, so each fault below comes out as UNKNOWN, a failed induction
 step, and never as a counterexample from reset. ``make formal`` fails on it,
 because it accepts only PASS. The induction trace starts from an arbitrary
-state, though, and in several cases only a lemma fails. To show that the
-property itself fails, the same harness was also run as a bounded check from
-reset (``mode bmc``) with its lemmas removed, where the depth allows it. The
-times are wall-clock times on the shared 8-core machine.
+state, though, and in several cases only a lemma fails. The bounded task of
+each proof starts from reset without the lemmas, so it shows whether the
+property itself fails. The table gives both results. The times are
+wall-clock times on the shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -498,57 +527,61 @@ times are wall-clock times on the shared 8-core machine.
        takes ``a0`` in place of ``a1``, so the extrinsic of bit 2k reads its
        own A0
      - sby prove, depth 4
-     - UNKNOWN in 12 s, lemma ``l_a0_ou6_diff0_r``. As BMC of depth 12:
-       FAIL, ``a_outer_a0`` at step 8, 20 s.
+     - UNKNOWN in 12 s, lemma ``l_a0_ou6_diff0_r``. Task ``bmc`` (depth
+       12): FAIL, ``a_outer_a0`` at step 8, 11 s.
    * - ``ilv_bij``
      - fol_ilv_chk.sv:249, a repeat no longer clears the verdict
        (``if (dup)`` becomes ``if (1'b0)``)
      - sby prove, depth 4
-     - UNKNOWN in 5 s, ``a_bijection`` and ``l_verdict``. No BMC, because
-       the first repeat comes after the 168-cycle map sweep.
+     - UNKNOWN in 5 s, ``a_bijection`` and ``l_verdict``. Task ``bmc``
+       (depth 24) passes, because the first repeat comes after the
+       168-cycle map sweep.
    * - ``ilv_bij``
      - fol_ilv_chk.sv:89, the ``f1 >= N`` refusal dropped
      - sby prove, depth 4
-     - UNKNOWN in 3 s, lemma ``l_ranges`` only
+     - UNKNOWN in 3 s, lemma ``l_ranges`` only. Task ``bmc`` (depth 24)
+       passes, as above.
    * - ``ilv_bij``
      - fol_ilv_pkg.sv:35, ``mod_add`` returns the sum without the wrap
      - sby prove, depth 4
-     - UNKNOWN in 3 s, lemma ``l_ranges`` only
+     - UNKNOWN in 3 s, lemma ``l_ranges`` only. Task ``bmc`` (depth 24)
+       passes, as above.
    * - ``jobs_once_out``
      - fol_out.sv:317, OUT_DONE returns to OUT_COMP, so a job is published
        again after a further write response
      - sby prove, depth 4
-     - UNKNOWN in 4 s, lemmas ``l_busy`` and ``l_held``. As BMC of depth
-       16: FAIL, ``a_publish_once`` at step 13, 3 s.
+     - UNKNOWN in 4 s, lemmas ``l_busy`` and ``l_held``. Task ``out_bmc``
+       (depth 16): FAIL, ``a_publish_once`` at step 13, 2 s.
    * - ``jobs_once_jobq``
      - fol_jobq.sv:628, an aborted entry leaves the order queue without a
        result (``res_load = (imm_pop && !ord_head_abort) || ...``)
      - sby prove, depth 3
-     - UNKNOWN in 10 s, lemmas ``l_total``, ``l_ord`` and ``l_queue``. As
-       BMC of depth 24: FAIL, ``a_in_order`` at step 14, 37 s.
+     - UNKNOWN in 10 s, lemmas ``l_total``, ``l_ord`` and ``l_queue``. Task
+       ``jobq_bmc`` (depth 24): FAIL, ``a_in_order`` at step 14, 17 s.
    * - ``jobs_once_jobq``
      - fol_jobq.sv:628, a finished decode loads the result register while
        the previous result still waits on the port (``&& !res_valid_r``
        dropped)
      - sby prove, depth 3
-     - UNKNOWN in 4 s, lemmas ``l_ord`` and ``l_queue``. As BMC of depth 24:
-       FAIL, ``a_in_order`` and ``a_channel`` at step 21, 76 s.
+     - UNKNOWN in 4 s, lemmas ``l_ord`` and ``l_queue``. Task ``jobq_bmc``
+       (depth 24): FAIL, ``a_in_order`` and ``a_channel`` at step 21, 133 s.
    * - ``jobs_once_jobq``
      - fol_jobq.sv:528, an abort in the inner half keeps the decode stage in
        DEC_INNER for good
-     - sby prove, depth 3
-     - **PASS in 25 s.** The proof covers order and uniqueness, not
-       completion.
+     - sby prove, depth 3, and task ``jobq_live``
+     - **PASS in 25 s** as a proof, which covers order and uniqueness, not
+       completion. Task ``jobq_live`` (depth 24): FAIL, ``a_progress`` at
+       step 21, 21 s.
    * - ``jobs_once_metrics``
      - fol_siso_acs.sv:33, ``sum_b`` without ``- i_ref``
      - sby prove, depth 1
-     - UNKNOWN in 3 s, ``a_metric``. As BMC of depth 3: FAIL, ``a_metric``
-       at step 1, 2 s.
+     - UNKNOWN in 3 s, ``a_metric``. Task ``metrics_bmc`` (depth 3): FAIL,
+       ``a_metric`` at step 1, 2 s.
    * - ``jobs_once_metrics``
      - fol_siso_acs.sv:55, the upper clamp at 512 in place of ``MET_MAX``
      - sby prove, depth 1
-     - UNKNOWN in 3 s, ``a_metric``. As BMC of depth 3: FAIL at step 1,
-       2 s.
+     - UNKNOWN in 3 s, ``a_metric``. Task ``metrics_bmc`` (depth 3): FAIL,
+       ``a_metric`` at step 1, 1 s.
 
 The bound assertions were checked in the unit test that builds them. A
 result counts only if the assertion's own message is in the log, not just a
@@ -573,16 +606,14 @@ failing test.
    * - ``a_accepted_bijection`` (dv/sva/fol_ilv_chk_sva.sv)
      - a repeat no longer clears the verdict
      - ``test_ilv``
-     - **silent in the test.** ``commit_check`` compares the verdict itself
-       and ends the run in the clock edge where the assertion is due. In a
-       run that goes on for one more cycle it fires, "accepted a set with 85
-       positions over N = 168, repeat 1".
+     - fires at 685,655 ns, "accepted a set with 85 positions over N = 168,
+       repeat 1". ``run_check`` now waits one more cycle before the compare.
    * - ``a_position_range`` (dv/sva/fol_ilv_chk_sva.sv)
      - the ``f1 >= N`` refusal dropped
      - ``test_ilv``
-     - **test passes.** Its two sets with f1 ≥ N are still refused, by the
-       repeat check after 176 and 230 cycles, and the generator never leaves
-       the range.
+     - silent, because the generator stays in range. The test fails on its
+       case "f1 above N, a permutation mod N" (f1 + N for a legal pair with
+       f1 + f2 < N), "check returned 1, expected 0".
    * - ``a_res_once`` (fol_jobq)
      - an aborted entry leaves without a result
      - ``test_jobq``
@@ -595,13 +626,15 @@ failing test.
    * - ``a_res_stable``, ``a_res_once`` (fol_jobq)
      - ``&& !res_valid_r`` dropped from ``res_load``, as above
      - ``test_jobq``
-     - **test passes.** No case finishes a decode while the previous result
-       is still held on the port, so neither assertion gets the chance.
+     - ``a_res_once`` fires at 137,390 ns in
+       ``decode_ends_behind_held_result``, "result of job 1, expected job 2
+       of 3". That case holds the result of a spill-error job on a stalled
+       port while the next job decodes.
    * - none (fol_jobq)
      - abort in the inner half hangs the decode stage
      - ``test_jobq``
      - no assertion fires. The test's watchdog stops ``aborts_everywhere``
-       with 8 of 10 results.
+       with 8 of 10 results. The bounded check ``jobq_live`` fails on it.
    * - ``a_publish_once`` (fol_out)
      - fol_out.sv:317, OUT_DONE stays in OUT_DONE
      - ``test_out``
@@ -620,23 +653,29 @@ failing test.
      - fol_spill_ring.sv:218, a finished burst is never put in its pending
        slot
      - ``test_spill``
-     - **silent.** Five of the eight cocotb tests fail on their scoreboards.
-       ``a_one_outcome`` restates the if/else that drives
-       ``o_evt_job_created`` and ``o_evt_pend_drop``, so it cannot fail.
+     - ``a_one_outcome`` fires at 2,271,610 ns in
+       ``pending_slots_and_drop``, "entry of channel 9 had 0 outcomes,
+       created 1". It counts the outcomes of each offer from the handshake
+       and the pending-slot flags one cycle later, not from the event
+       outputs.
 
-These checks did not fail when they should have:
+These checks did not fail when they should have, and each gap is now closed
+as follows:
 
-* ``jobs_once_jobq`` passes with a decode stage that never finishes an
-  aborted job. Only the unit and top-level watchdogs cover completion, and
-  no assertion does.
-* No proof reports a counterexample from reset at its own depth. A failed
-  lemma and a failed property look the same in the ``make formal`` summary.
-  For the two ``ilv_bij`` range faults only the lemma ``l_ranges`` fails,
-  and no bounded run can reach the generator at full size.
-* ``a_one_outcome`` in fol_spill_ring cannot fail, and the other placement
-  assertions stay silent when a pending-slot placement is lost.
-* ``a_accepted_bijection`` cannot fire in ``test_ilv`` as written, and
-  ``test_ilv`` passes without the ``f1 >= N`` refusal.
-* ``test_jobq`` passes when a finished decode overwrites a result that is
-  still waiting on the port. The bounded run of the proof harness finds it
-  at step 21.
+* ``jobs_once_jobq`` passed with a decode stage that never finishes an
+  aborted job. The bounded check ``jobq_live`` now fails on it. It is a
+  bounded check to depth 24 under a fair environment, not a proof of
+  completion.
+* No proof reported a counterexample from reset at its own depth. Every
+  proof now has a bounded task from reset without lemmas, which fails on
+  every planted fault above except the three ``ilv_bij`` faults. Those need
+  more than the 168-cycle map sweep, which no bounded run reaches at full
+  size, and ``test_ilv`` catches the first two.
+* ``a_one_outcome`` in fol_spill_ring could not fail. It now counts the
+  outcomes of each offer independently of the event outputs and fires on a
+  lost pending-slot placement.
+* ``a_accepted_bijection`` could not fire in ``test_ilv``, and ``test_ilv``
+  passed without the ``f1 >= N`` refusal. Both now fail the test.
+* ``test_jobq`` passed when a finished decode overwrote a result that was
+  still waiting on the port. ``decode_ends_behind_held_result`` now fails on
+  it.
