@@ -378,6 +378,7 @@ module fol_regs
     rw_reset.fade_slope_max   = 16'h0300;
     rw_reset.snr_shift        = 4'd6;
     rw_reset.llr_scale_max    = 8'd96;
+    rw_reset.maxstar          = 32'h1222_3445;
   end
 
   always_ff @(posedge i_clk) begin

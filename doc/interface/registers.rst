@@ -167,7 +167,7 @@ the offset shown plus 4·n, except for the profile copies.
    * - 0x064
      - ``MAXSTAR``
      - RW
-     - 0
+     - 0x12223445
      - ``maxstar[i]`` in bits 4i+3:4i, i = 0 to 7
    * - 0x080
      - ``RING_BASE_LO``

@@ -368,7 +368,9 @@ def model_results(name, case, profiles, channels, cfg, total, out_dir, workers):
             if done % 16 == 0:
                 print(f"gen: {name}: {done} of {NUM_CH} channels modelled, {time.time() - started:.0f} s",
                       flush=True)
-    maxstar = [0] * 8 if case.get("maxstar_en", True) else None
+    # Decode with the max* table the block leaves reset with
+    reset_table = REGS["MAXSTAR_RESET"]
+    maxstar = [(reset_table >> (4 * i)) & 0xF for i in range(8)] if case.get("maxstar_en", True) else None
     jobs = decode_all(name, results, maxstar, workers, started)
     for result in results:
         result["jobs"] = [job for job in jobs if job["ch"] == result["ch"]]

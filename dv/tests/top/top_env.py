@@ -4,6 +4,7 @@ import logging
 import os
 import random
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -12,6 +13,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
 
+from common import runner
 from model import records
 
 # Simulation time is only a cycle count; the clock period has no meaning here.
@@ -719,7 +721,7 @@ DEFAULT_LAYOUT = {
     "comp_base": 0xA00000,
     "comp_log2": 4,
 }
-DEFAULT_MAXSTAR = [5, 4, 3, 2, 2, 1, 1, 0]
+DEFAULT_MAXSTAR = [5, 4, 4, 3, 2, 2, 2, 1]
 RESET_CYCLES = 16
 BRING_UP_CYCLES = 400_000
 
@@ -878,3 +880,36 @@ class Env:
         await Timer(cycles_ns(4 * poll_cycles), "ns")
         self.scoreboard.final_check()
         self.check(final=True)
+
+
+# Pytest runs of the top-level testbench
+
+
+def run_top(test_module, testcase, lean=False):
+    """Build fol_tb_top in the full or the lean build and run one cocotb test of test_module."""
+    features = 0 if lean else 1
+    runner.run(
+        toplevel="fol_tb_top",
+        sources=runner.rtl_files("fol_lean.f" if lean else "fol.f") + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
+        test_module=test_module,
+        test_dir=Path(__file__).parent,
+        build_name="top/lean" if lean else "top/full",
+        parameters={"FADE_EN": 0, "MAXSTAR_EN": 0} if lean else {},
+        testcase=testcase,
+        extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
+    )
+
+
+def top_entries(test_module, testcases, lean_testcases=None):
+    """Pytest functions that run testcases in the full build and lean_testcases (the same by default) in the lean one."""
+    import pytest
+
+    @pytest.mark.parametrize("testcase", testcases)
+    def full(testcase):
+        run_top(test_module, testcase)
+
+    @pytest.mark.parametrize("testcase", testcases if lean_testcases is None else lean_testcases)
+    def lean(testcase):
+        run_top(test_module, testcase, lean=True)
+
+    return full, lean
