@@ -163,7 +163,12 @@ async def axi_error_responses(dut):
     regs = env.regs
     await RisingEdge(dut.clk)
     result_slots = sorted({slot for (_, slot) in plan.result_hits})
-    want = {"FETCH_ERR": 4, "SPILL_ERR": 4, "OUT_ERR": len(result_slots), "JOB_DONE": env.scoreboard.count}
+    # Every spilled burst completes, errors included, so the model's spills give the completion count
+    sent = 2 * len(channels)
+    spilled = sum(len(traffic.jobs[ch]) for ch in channels)
+    if spilled != sent:
+        env.error(f"the front-end model spills {spilled} bursts where {sent} were sent")
+    want = {"FETCH_ERR": 4, "SPILL_ERR": 4, "OUT_ERR": len(result_slots), "JOB_DONE": spilled}
     for name, value in want.items():
         seen = await regs.counter(name)
         dut._log.info("CNT_%s %d, expected %d", name, seen, value)
