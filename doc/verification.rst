@@ -179,7 +179,11 @@ line gets one operator from a fixed list (``==`` and ``!=`` swapped, ``&&``
 and ``||`` swapped, ``<`` to ``<=``, ``+`` and ``-`` swapped, a constant bit
 flipped, a negation dropped, a shift reversed and so on). The table was
 committed before its first run. A row is removed only if it does not build or
-its line is gone, and later draws only add rows.
+its line is gone, and later draws only add rows. After an edit moves lines,
+``dv/mutants/mutants.py relocate`` follows each row to the line that still
+holds its old text and lists the rows whose line is gone. A gone row is
+replaced by a draw of one line of the same kind (``draw --count 1 --kind
+control``), which gets the next free number.
 
 Running them
 ~~~~~~~~~~~~
@@ -205,6 +209,10 @@ Every survivor must be closed in one of three ways:
 
 Status
 ~~~~~~
+
+M15 (a condition of the fade neighbour term in fol_fade) left the table when
+that term was rewritten for the smoothed fade estimate, and M31 (a control line
+of fol_acq) was drawn in its place. The test folder of its unit kills M31.
 
 All 30 rows have been run. The unit tests kill 19 of them. Two tests in
 ``dv/tests/fade/test_fade.py`` kill two more:

@@ -156,9 +156,15 @@ def draw(args):
     pool = [item for item in candidate_lines() if (item[2], str(item[3])) not in taken]
     control = [item for item in pool if item[1] == "control"]
     data = [item for item in pool if item[1] == "data"]
-    half = args.count // 2
-    picked = shuf(control, half) + shuf(data, args.count - half)
-    next_id = len(rows) + 1
+    # Replace a gone row with one of its own kind to keep the halves even
+    if args.kind == "control":
+        picked = shuf(control, args.count)
+    elif args.kind == "data":
+        picked = shuf(data, args.count)
+    else:
+        half = args.count // 2
+        picked = shuf(control, half) + shuf(data, args.count - half)
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for offset, (unit, kind, file, number, text) in enumerate(picked):
         new = mutate(text, next_id + offset)
         rows.append(
@@ -283,6 +289,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw", help="add drawn rows to the table")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--kind", choices=["control", "data", "both"], default="both")
     sub.add_parser("relocate", help="follow rows whose lines an edit moved")
     run_parser = sub.add_parser("run", help="run the mutants enabled for CI")
     run_parser.add_argument("--all", action="store_true", help="run every row")
