@@ -13,7 +13,7 @@ YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 all: ci
 
-ci: lint elab ram-report
+ci: lint elab ram-report formal
 	$(MAKE) --no-print-directory -j2 test synth-lean
 	$(MAKE) --no-print-directory mutants
 
@@ -65,7 +65,7 @@ synth: ram-report
 	bash syn/synth.sh
 
 test:
-	$(PYTHON) -m pytest -n $(JOBS) --dist load -q -rA dv
+	$(PYTHON) -m pytest -n $(JOBS) --dist load -q -rA --durations=25 dv
 
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --python $(abspath $(PYTHON))
