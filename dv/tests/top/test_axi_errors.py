@@ -1,16 +1,12 @@
 """Top-level tests of AXI error responses on every kind of transfer."""
 
-from pathlib import Path
-
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge, Timer
 
-from common import runner
 from model import records
 from test_top import ACQ_REFILL_GAP, BASE_PROFILE, Traffic, bring_up
 from test_resets import collect_errors, drain
-from top_env import RESP_DECERR, RESP_SLVERR, cycles_ns
+from top_env import RESP_DECERR, RESP_SLVERR, cycles_ns, top_entries
 
 FRAME = 200
 RESP_NAMES = {RESP_SLVERR: "SLVERR", RESP_DECERR: "DECERR"}
@@ -206,24 +202,4 @@ async def axi_error_responses(dut):
 TESTS = ["axi_error_responses"]
 
 
-def _run(build_name, testcase, file_list, parameters, features):
-    runner.run(
-        toplevel="fol_tb_top",
-        sources=runner.rtl_files(file_list) + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
-        test_module="test_axi_errors",
-        test_dir=Path(__file__).parent,
-        build_name=build_name,
-        parameters=parameters,
-        testcase=testcase,
-        extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
-    )
-
-
-@pytest.mark.parametrize("testcase", TESTS)
-def test_axi_errors(testcase):
-    _run("top/full", testcase, "fol.f", {}, 1)
-
-
-@pytest.mark.parametrize("testcase", TESTS)
-def test_axi_errors_lean(testcase):
-    _run("top/lean", testcase, "fol_lean.f", {"FADE_EN": 0, "MAXSTAR_EN": 0}, 0)
+test_axi_errors, test_axi_errors_lean = top_entries("test_axi_errors", TESTS)

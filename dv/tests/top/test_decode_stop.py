@@ -1,16 +1,12 @@
 """Top-level tests of early stop and of the iteration limit."""
 
-from pathlib import Path
-
 import cocotb
 import numpy as np
-import pytest
 
-from common import runner
 from model import burst, channel, records
 import test_top
 from test_top import BASE_PROFILE, FADE_EN, LEAD_IN, LEVEL, MAX_FREQ, bring_up
-from top_env import DEFAULT_MAXSTAR, Job, front_end_config, model_spills
+from top_env import DEFAULT_MAXSTAR, Job, front_end_config, model_spills, top_entries
 
 FRAME = 240
 HIGH_ESN0_DB = 14.0
@@ -171,24 +167,4 @@ async def early_stop_and_limit(dut):
 TESTS = ["early_stop_and_limit"]
 
 
-def _run(build_name, testcase, file_list, parameters, features):
-    runner.run(
-        toplevel="fol_tb_top",
-        sources=runner.rtl_files(file_list) + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
-        test_module="test_decode_stop",
-        test_dir=Path(__file__).parent,
-        build_name=build_name,
-        parameters=parameters,
-        testcase=testcase,
-        extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
-    )
-
-
-@pytest.mark.parametrize("testcase", TESTS)
-def test_decode_stop(testcase):
-    _run("top/full", testcase, "fol.f", {}, 1)
-
-
-@pytest.mark.parametrize("testcase", TESTS)
-def test_decode_stop_lean(testcase):
-    _run("top/lean", testcase, "fol_lean.f", {"FADE_EN": 0, "MAXSTAR_EN": 0}, 0)
+test_decode_stop, test_decode_stop_lean = top_entries("test_decode_stop", TESTS)
