@@ -1,13 +1,9 @@
 """Top-level tests of the block reset, quiesce and channel resets."""
 
-from pathlib import Path
-
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 
-from common import runner
 from model import burst, channel, frontend, records
 import test_top
 from test_top import BASE_PROFILE, FADE_EN, LEAD_IN, LEVEL, MAX_FREQ, Traffic, bring_up
@@ -21,6 +17,7 @@ from top_env import (
     front_end_config,
     model_spills,
     now_cycles,
+    top_entries,
 )
 
 FRAME = 200
@@ -52,6 +49,18 @@ class StreamWatch:
         while self.count.get(ch, 0) < count:
             self.source.taken.clear()
             await self.source.taken.wait()
+
+
+async def decode_fresh(env, cfg, profile, seed, grace):
+    """Configure channels 1 and 2 again after a block reset and decode one burst on each."""
+    env.regs = None
+    await env.configure(cfg, {0: profile}, [1, 2])
+    fresh = Traffic(env, seed)
+    for ch in (1, 2):
+        fresh.add(ch, profile)
+    fresh.start(cfg)
+    await env.wait_jobs(fresh.sample_count(1) * FRAME + grace)
+    fresh.finish()
 
 
 # Block reset with an access in the first cycle after it
@@ -531,14 +540,7 @@ async def reset_mid_traffic_first_cycle(dut):
         env.error(f"INT_ENABLE written in the first cycle after reset reads {seen:#x}, expected {enable_bits:#x}")
 
     # Bring the block up again and decode fresh bursts
-    env.regs = None
-    await env.configure(cfg, {0: profile}, [1, 2])
-    fresh = Traffic(env, 71)
-    for ch in (1, 2):
-        fresh.add(ch, profile)
-    fresh.start(cfg)
-    await env.wait_jobs(fresh.sample_count(1) * FRAME + 200_000)
-    fresh.finish()
+    await decode_fresh(env, cfg, profile, 71, 200_000)
     env.check(final=True)
 
 
@@ -616,14 +618,7 @@ async def quiesce_then_block_reset(dut):
     env.mem.clear_backpressure()
 
     # Resume with fresh bursts, which must start at ring unit 0 and completion slot 0
-    env.regs = None
-    await env.configure(cfg, {0: profile}, [1, 2])
-    fresh = Traffic(env, 81)
-    for ch in (1, 2):
-        fresh.add(ch, profile)
-    fresh.start(cfg)
-    await env.wait_jobs(fresh.sample_count(1) * FRAME + 300_000)
-    fresh.finish()
+    await decode_fresh(env, cfg, profile, 81, 300_000)
     env.check(final=True)
 
 
@@ -692,34 +687,40 @@ def holders(word, index):
     return (word >> shift) & 0xFF, (word >> (shift + 8)) & 0xFF
 
 
-@cocotb.test()
-async def profile_commit_at_burst_edges(dut):
-    """A profile commit whose copy flip lands where one burst of the profile ends and another is detected:
-    each burst uses exactly one copy, and a later commit into a held copy is refused (R8).
+# The acquisition slot of a sample starts between 20 and 60 cycles after the
+# stream takes it, and the commit latency is measured only to the polling
+# granularity. The flip is therefore placed well clear of that window on
+# either side of the detection sample.
+FLIP_BEFORE = -120
+FLIP_AFTER = 160
 
-    The second burst is placed so that its detection sample is the first
-    burst's last sample, both from the model. The commit latency is measured
-    with a first commit, and the next COMMIT write is timed from the stream
-    so that the flip lands about 30 cycles after that sample is taken. Which
-    copy the detected burst captured is read from PROF_HOLD, and its header,
-    LLRs, decoding and the next commit's result must all follow that copy.
+
+async def commit_at_burst_edges(dut, flip_offset):
+    """Commit a new copy of profile 1 with its flip flip_offset cycles from the
+    cycle in which the stream takes the sample that ends one burst of the
+    profile and is the detection sample of another.
     """
     old = burst.with_profile(BASE_PROFILE, iter_limit=6)
     new = burst.with_profile(BASE_PROFILE, gen0=0o31, gen1=0o27, f1=13, f2=126, iter_limit=5)
     newer = burst.with_profile(BASE_PROFILE, f1=25, f2=84, iter_limit=7)
     ending, detected = 12, 13
+
+    # A flip before the detection gives the new copy 1, a flip after it the old copy 0
+    before = flip_offset < 0
+    captured, held = (new, 1) if before else (old, 0)
+    dut._log.info("the detected burst must capture the %s copy %d", "new" if before else "old", held)
     env, cfg = await bring_up(dut, 85, {1: old}, [ending, detected], frame_cycles=FRAME,
                               ch_profile={ending: 1, detected: 1})
     env.monitor = AxiPortMonitor(env)
     regs = env.regs
     watch = StreamWatch(env.source)
 
-    # Place the second burst's detection on the first burst's last sample
+    # Place the second burst's detection on the first burst's last sample, coded for the copy it must capture
     first = fixed_delay_burst(85, old, 350.0)
     first_spill, first_expect = model_run(cfg, ending, first)
     delay = 350.0
     for _ in range(3):
-        second = fixed_delay_burst(86, old, delay)
+        second = fixed_delay_burst(86, captured, delay)
         second_spill, _ = model_run(cfg, detected, second)
         shift = first_spill.last_sample - second_spill.detect_sample
         if shift == 0:
@@ -727,63 +728,86 @@ async def profile_commit_at_burst_edges(dut):
         delay += shift
     dut._log.info("first burst ends with sample %d, second burst detected at sample %d",
                   first_spill.last_sample, second_spill.detect_sample)
+    if first_spill.last_sample != second_spill.detect_sample:
+        env.error(f"could not place the detection (sample {second_spill.detect_sample}) "
+                  f"on the last sample of the first burst ({first_spill.last_sample})")
     env.scoreboard.expect(Job(ending, old, info=first[0], spill=first_expect, require=records.STATUS_OK))
 
     # Measure the commit latency, which also leaves both copies of profile 1 at the old values
     result, start, seen = await timed_commit(env, 1, old)
     latency = seen - start
     dut._log.info("commit latency at most %d cycles (result %d)", latency, result)
+    if result != regs.const("COMMIT_DONE"):
+        env.error(f"commit of the old profile gave {result}, expected COMMIT_DONE")
     shadow = regs.const("REG_PROF_SHADOW")
     for offset, word in regs.profile_words(new).items():
         await regs.write_addr(shadow + offset, word)
 
-    # Send both channels and issue the commit so that the flip meets the detection
+    # Send both channels and time the commit so that its flip lands at the chosen offset
     env.source.add(ending, first[1], first[2])
     env.source.add(detected, second[1], second[2])
     env.source.start()
     env.watchdog.arm(len(second[1]) * FRAME + 400_000)
     target = second_spill.detect_sample
-    lead = latency // FRAME + 2
+    lead = (latency - min(flip_offset, 0)) // FRAME + 2
     await watch.wait_count(detected, target - lead)
     taken_at = watch.last[detected] + (target - watch.count[detected] + 1) * FRAME
-    await ClockCycles(dut.clk, max(1, taken_at + 30 - latency - now_cycles()))
+    await ClockCycles(dut.clk, max(1, taken_at + flip_offset - latency - now_cycles()))
     result, start, flipped = await timed_commit(env, 1)
     await watch.wait_count(detected, target + 1)
-    dut._log.info("commit written %d cycles and result seen %d cycles after the detection sample, result %d",
-                  start - watch.last[detected], flipped - watch.last[detected], result)
+    taken = watch.last[detected] - (watch.count[detected] - target - 1) * FRAME
+    dut._log.info("commit written %d cycles and result seen %d cycles from the detection sample, result %d",
+                  start - taken, flipped - taken, result)
     if result != regs.const("COMMIT_DONE"):
         env.error(f"commit during the first burst gave {result}, expected COMMIT_DONE into the free copy")
 
-    # Find the copy the detected burst holds once the ending burst has given its copy back
-    await Timer(cycles_ns(4000), "ns")
-    word = await regs.read("PROF_HOLD", 0)
-    counts = holders(word, 1)
-    dut._log.info("holders of profile 1 copies: %s", counts)
-    if sorted(counts) != [0, 1]:
-        env.error(f"profile 1 holder counts {counts}, expected one holder on one copy")
-    held = counts.index(1) if 1 in counts else 0
-    current_after = 1
-    captured = old if held != current_after else new
-    dut._log.info("the detected burst captured the %s copy", "old" if captured is old else "new")
+    # The flip is at most the measured latency after the write, and the slot
+    # of the detection sample lies 20 to 60 cycles after the stream took it
+    flip_latest = start + latency - taken
+    flip_earliest = start + latency - 40 - taken
+    if flip_offset < 0 and flip_latest >= 0:
+        env.error(f"flip up to {flip_latest} cycles after the detection sample, meant to be before it")
+    if flip_offset > 0 and flip_earliest <= 80:
+        env.error(f"flip from {flip_earliest} cycles after the detection sample, meant to be after its slot")
 
-    # A commit into the copy the detected burst holds is refused
+    # Only the detected burst holds a copy once the ending burst has given its copy back
+    await ClockCycles(dut.clk, 4000)
+    counts = holders(await regs.read("PROF_HOLD", 0), 1)
+    want_counts = (0, 1) if held else (1, 0)
+    dut._log.info("holders of profile 1 copies: %s, expected %s", counts, want_counts)
+    if tuple(counts) != want_counts:
+        env.error(f"profile 1 holder counts {counts}, expected {want_counts}")
+
+    # The next commit targets copy 0, which is free only if the burst took copy 1
     result, _, _ = await timed_commit(env, 1, newer)
-    want = regs.const("COMMIT_BUSY") if captured is old else regs.const("COMMIT_DONE")
+    want = regs.const("COMMIT_DONE") if before else regs.const("COMMIT_BUSY")
     dut._log.info("commit while the detected burst is in flight: result %d, expected %d", result, want)
     if result != want:
-        env.error(f"commit into copy {1 - current_after} with holders {counts} gave {result}, expected {want}")
+        env.error(f"commit into copy 0 with the detected burst on copy {held} gave {result}, expected {want}")
 
-    # The detected burst must match the model run with the copy it holds
+    # The detected burst must decode as the model does with that copy, and only that copy passes its CRC
     cfg.prof[1] = [captured, captured]
     _, second_expect = model_run(cfg, detected, second)
-    env.scoreboard.expect(Job(detected, captured, info=second[0], spill=second_expect,
-                              require=records.STATUS_OK if captured is old else None))
+    env.scoreboard.expect(Job(detected, captured, info=second[0], spill=second_expect, require=records.STATUS_OK))
     await env.wait_jobs(len(second[1]) * FRAME + 300_000)
     for index in range(4):
         word = await regs.read("PROF_HOLD", index)
         if word:
             env.error(f"PROF_HOLD[{index}] is {word:#x} after every burst ended")
     env.check(final=True)
+
+
+@cocotb.test()
+async def profile_commit_before_detection(dut):
+    """A commit whose flip lands before the detection sample gives the detected burst the new copy (R8)."""
+    await commit_at_burst_edges(dut, FLIP_BEFORE)
+
+
+@cocotb.test()
+async def profile_commit_after_detection(dut):
+    """A commit whose flip lands after the detection slot leaves the old copy to the detected burst,
+    and a later commit into that copy is refused (R8)."""
+    await commit_at_burst_edges(dut, FLIP_AFTER)
 
 
 # pytest entry points
@@ -793,28 +817,9 @@ TESTS = [
     "reset_mid_traffic_first_cycle",
     "quiesce_then_block_reset",
     "apb_setup_in_reset",
-    "profile_commit_at_burst_edges",
+    "profile_commit_before_detection",
+    "profile_commit_after_detection",
 ]
 
 
-def _run(build_name, testcase, file_list, parameters, features):
-    runner.run(
-        toplevel="fol_tb_top",
-        sources=runner.rtl_files(file_list) + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
-        test_module="test_resets",
-        test_dir=Path(__file__).parent,
-        build_name=build_name,
-        parameters=parameters,
-        testcase=testcase,
-        extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
-    )
-
-
-@pytest.mark.parametrize("testcase", TESTS)
-def test_resets(testcase):
-    _run("top/full", testcase, "fol.f", {}, 1)
-
-
-@pytest.mark.parametrize("testcase", TESTS)
-def test_resets_lean(testcase):
-    _run("top/lean", testcase, "fol_lean.f", {"FADE_EN": 0, "MAXSTAR_EN": 0}, 0)
+test_resets, test_resets_lean = top_entries("test_resets", TESTS)
