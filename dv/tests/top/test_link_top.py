@@ -2,17 +2,15 @@
 
 import os
 from dataclasses import dataclass
-from pathlib import Path
 
 import cocotb
 import numpy as np
-import pytest
 
 import fe_checks
-from common import runner
 from fe_checks import ChannelPlan, Part
 from model import burst, channel, frontend
 from test_frontend import FrontEndCase, profile_with
+from top_env import top_entries
 
 FADE_EN = os.environ.get("FOL_FADE_EN", "1") == "1"
 
@@ -31,11 +29,13 @@ class LinkPart(Part):
 
     rate is in cycles per symbol², doppler is the Clarke spread fd·T in
     cycles per symbol. The fade covers the whole part, noise lead-in
-    included, at unit mean power.
+    included, at unit mean power. A part with must_decode set must give
+    CRC pass when the case requires it.
     """
 
     rate: float = 0.0
     doppler: float = None
+    must_decode: bool = True
 
 
 def received(part, rng, level=fe_checks.LEVEL):
@@ -53,34 +53,23 @@ def received(part, rng, level=fe_checks.LEVEL):
     return burst.quantize_iq(signal, level)
 
 
-def build_stream(parts, rng):
-    """Samples of one channel, every part placed after the previous one."""
-    re_parts, im_parts = [], []
-    offset = 0
-    for part in parts:
-        if part.bits is None:
-            part.bits = rng.integers(0, 2, part.profile.k)
-        part.tx = burst.build_burst(part.bits, part.profile)
-        re_samples, im_samples = received(part, rng)
-        part.start = offset + part.lead_in
-        part.end = offset + len(re_samples)
-        offset = part.end
-        re_parts.append(re_samples)
-        im_parts.append(im_samples)
-    return np.concatenate(re_parts), np.concatenate(im_parts)
-
-
 class LinkCase(FrontEndCase):
     """A front-end case whose streams carry drift and fading."""
 
     def prepare(self):
-        # Swap the stream builder for the call only, so every other check stays the shared one
-        shared = fe_checks.build_stream
-        fe_checks.build_stream = build_stream
+        # Swap the part waveform for the call only, so every other check stays the shared one
+        shared = fe_checks.received
+        fe_checks.received = received
         try:
             super().prepare()
         finally:
-            fe_checks.build_stream = shared
+            fe_checks.received = shared
+
+        # Drop the CRC requirement on channels whose burst the model cannot be expected to decode
+        loose = {plan.ch for plan in self.plans if not all(part.must_decode for part in plan.parts)}
+        for job in self.jobs:
+            if job.ch in loose:
+                job.require = None
         for plan in self.plans:
             for part in plan.parts:
                 self.log.info("ch %d: lead-in %d + %.2f samples, phase %+.2f rad, offset %+.4f cycle/symbol, "
@@ -90,21 +79,28 @@ class LinkCase(FrontEndCase):
 
 @cocotb.test()
 async def clarke_faded(dut):
-    """Clarke-faded bursts at fd·T of 0.003 and 0.01 run through fade compensation and decode as the model does."""
+    """Clarke-faded bursts at fd·T of 0.003 and 0.01 run through fade compensation and decode as the model does.
+
+    At Es/N0 = 20 dB the burst at fd·T = 0.003 must decode with CRC pass. The one at 0.01 meets a
+    deep fade in this stimulus and fails the CRC in the model too, so it must only match the model.
+    """
     profile = profile_with(pilot_pat=0x6)
     plans = [
         ChannelPlan(12, [LinkPart(profile, lead_in=90, frac=0.4, phase=0.8, freq=0.006, esn0_db=20.0,
                                   doppler=0.003)]),
         ChannelPlan(13, [LinkPart(profile, lead_in=80, frac=0.7, phase=-2.1, freq=-0.011, esn0_db=20.0,
-                                  doppler=0.01)]),
+                                  doppler=0.01, must_decode=False)]),
     ]
-    case = LinkCase(dut, 41, plans, {0: profile})
+    case = LinkCase(dut, 41, plans, {0: profile}, require_ok=True)
     await case.run()
 
 
 @cocotb.test()
 async def acquisition_edges(dut):
-    """Offsets at the edges of the acquisition range: frequency at +-0.019, phase near +-pi, fraction 0 and 0.97."""
+    """Offsets at the edges of the acquisition range: frequency at +-0.019, phase near +-pi, fraction 0 and 0.97.
+
+    At Es/N0 = 10 dB on a static channel every burst must decode with CRC pass.
+    """
     profile = profile_with(pilot_pat=0x6)
     plans = [
         ChannelPlan(30, [LinkPart(profile, lead_in=80, frac=0.0, phase=3.1, freq=FREQ_EDGE, esn0_db=10.0)]),
@@ -113,13 +109,16 @@ async def acquisition_edges(dut):
         ChannelPlan(94, [LinkPart(profile, lead_in=90, frac=FRAC_EDGE, phase=0.0, freq=FREQ_EDGE, esn0_db=10.0)]),
         ChannelPlan(95, [LinkPart(profile, lead_in=75, frac=0.0, phase=1.6, freq=-FREQ_EDGE, esn0_db=10.0)]),
     ]
-    case = LinkCase(dut, 42, plans, {0: profile})
+    case = LinkCase(dut, 42, plans, {0: profile}, require_ok=True)
     await case.run()
 
 
 @cocotb.test()
 async def doppler_rate_max(dut):
-    """A carrier drifting at the largest rate the reset DOPPLER_RATE_MAX allows, from both ends of the range."""
+    """A carrier drifting at the largest rate the reset DOPPLER_RATE_MAX allows, from both ends of the range.
+
+    At Es/N0 = 10 dB both bursts must decode with CRC pass.
+    """
     profile = profile_with(pilot_pat=0x6)
     plans = [
         ChannelPlan(60, [LinkPart(profile, lead_in=80, frac=0.3, phase=0.5, freq=-FREQ_EDGE, rate=RATE_MAX,
@@ -127,7 +126,7 @@ async def doppler_rate_max(dut):
         ChannelPlan(61, [LinkPart(profile, lead_in=90, frac=0.8, phase=-1.0, freq=FREQ_EDGE, rate=-RATE_MAX,
                                   esn0_db=10.0)]),
     ]
-    case = LinkCase(dut, 43, plans, {0: profile})
+    case = LinkCase(dut, 43, plans, {0: profile}, require_ok=True)
     await case.run()
 
 
@@ -136,24 +135,4 @@ FULL_TESTS = ["clarke_faded", "acquisition_edges", "doppler_rate_max"]
 LEAN_TESTS = ["acquisition_edges", "doppler_rate_max"]
 
 
-def _run(build_name, testcase, file_list, parameters, features):
-    runner.run(
-        toplevel="fol_tb_top",
-        sources=runner.rtl_files(file_list) + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
-        test_module="test_link_top",
-        test_dir=Path(__file__).parent,
-        build_name=build_name,
-        parameters=parameters,
-        testcase=testcase,
-        extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
-    )
-
-
-@pytest.mark.parametrize("testcase", FULL_TESTS)
-def test_link_top(testcase):
-    _run("top/full", testcase, "fol.f", {}, 1)
-
-
-@pytest.mark.parametrize("testcase", LEAN_TESTS)
-def test_link_top_lean(testcase):
-    _run("top/lean", testcase, "fol_lean.f", {"FADE_EN": 0, "MAXSTAR_EN": 0}, 0)
+test_link_top, test_link_top_lean = top_entries("test_link_top", FULL_TESTS, LEAN_TESTS)
