@@ -13,8 +13,8 @@ import run  # noqa: E402
 
 
 @pytest.mark.xfail(strict=True, raises=check.MissedBursts,
-                   reason="acquisition misses a burst that follows the previous one with the minimum guard of "
-                   "8 symbols, so the second burst of every channel is lost; any other failure fails the test")
+                   reason="acquisition misses some bursts that follow the previous one with the minimum guard "
+                   "of 8 symbols (2 of 256, model and design agree); any other failure fails the test")
 def test_load_ci():
     failures, report = run.run("ci", workers=min(4, os.cpu_count() or 2))
     for line in report:
