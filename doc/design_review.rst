@@ -4,9 +4,13 @@ Design review
 The plan was reviewed before design work by readers who had no part in it.
 They worked concrete cases through it, recomputed its budgets and reported
 only faults they could show. A second reading of the plan later added the
-cases marked S1 to S6. Each row gives the failing case, its severity, the fix
-or the reason for none, and the test or run that shows it. A test named here
-that is not yet in the suite is listed in the README's known issues.
+cases marked S1 to S6. Later changes of the architecture were reviewed the
+same way before their RTL was written, and their rows carry the letter of the
+change: J for the job entry, E for the engine schedule and its forward
+memory, T for tracking, fade and LLR scaling, and A for acquisition. Each row
+gives the failing case, its severity, the fix or the reason for none, and the
+test or run that shows it. A test named here that is not yet in the suite is
+listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1

@@ -267,29 +267,29 @@ builds.
      - Cells, lean
      - Cell area, lean (µm²)
    * - fol_acq
-     - 32,484
-     - 3,948.3
+     - 33,438
+     - 4,094.5
      - 0
-     - 32,484
-     - 3,948.3
+     - 33,438
+     - 4,094.5
    * - fol_sync
-     - 20,416
-     - 2,484.8
+     - 20,959
+     - 2,548.0
      - 0
-     - 20,416
-     - 2,484.8
+     - 20,628
+     - 2,510.1
    * - fol_fade
-     - 23,271
-     - 2,854.7
+     - 23,944
+     - 2,938.5
      - 0
      - absent
      - absent
    * - fol_mf
-     - 33,827
-     - 4,093.1
+     - 33,652
+     - 4,081.9
      - 0
-     - 33,827
-     - 4,093.1
+     - 33,652
+     - 4,081.9
    * - fol_ingress
      - 11,327
      - 1,321.5
@@ -297,41 +297,41 @@ builds.
      - 11,458
      - 1,338.6
    * - fol_spill
-     - 23,193
-     - 2,935.9
-     - 1,414.5
-     - 23,193
-     - 2,935.9
+     - 24,732
+     - 3,147.2
+     - 1,530.0
+     - 24,732
+     - 3,147.2
    * - fol_jobq
-     - 19,456
-     - 2,703.6
+     - 25,022
+     - 3,487.8
      - 2,340.8
-     - 19,403
-     - 2,693.7
+     - 25,002
+     - 3,485.8
    * - fol_siso
-     - 64,375
-     - 8,446.1
-     - 0
-     - 62,935
-     - 8,281.6
+     - 37,723
+     - 4,686.3
+     - 817.2
+     - 36,393
+     - 4,532.8
    * - fol_ilv
-     - 24,952
-     - 3,261.5
+     - 25,077
+     - 3,283.1
      - 1,170.4
-     - 24,952
-     - 3,261.5
+     - 25,077
+     - 3,283.1
    * - fol_out
-     - 2,763
-     - 402.6
+     - 2,702
+     - 396.0
      - 0
-     - 2,763
-     - 402.6
+     - 2,702
+     - 396.0
    * - fol_regs
-     - 33,365
-     - 4,263.4
+     - 33,029
+     - 4,232.0
      - 0
-     - 33,223
-     - 4,244.3
+     - 33,185
+     - 4,241.7
    * - fol_axi_wr_arb
      - 318
      - 28.6
@@ -345,14 +345,14 @@ builds.
      - 33
      - 2.4
    * - Total
-     - 289,780
-     - 36,746.6
-     - 11,150.1
-     - 265,005
-     - 33,715.4
+     - 271,956
+     - 34,247.9
+     - 12,082.8
+     - 246,618
+     - 31,142.7
 
 The lean build leaves out ``fol_fade`` and the max* table, which saves
-3,031 µm² of standard cells. Its macro area is the same.
+3,105 µm² of standard cells. Its macro area is the same.
 
 Setup timing at 320 MHz
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -370,60 +370,60 @@ the worst over every endpoint in the unit.
      - End point
      - Slack, lean (ps)
    * - fol_acq
-     - 1,219.2
+     - 1,360.2
      - ``u_acq/cyc_r[1]``
-     - ``u_acq/diff_im_r[23]``
-     - 1,219.2
+     - ``u_acq/energy_r[23]``
+     - 1,360.2
    * - fol_sync
-     - 1,331.1
-     - ``u_sync/cyc_r[2]``
-     - ``u_sync/v_re_r[16]``
-     - 1,331.1
+     - 1,572.9
+     - ``u_sync/cyc_r[4]``
+     - ``u_sync/v_re_r[14]``
+     - 1,393.8
    * - fol_fade
-     - 1,515.8
-     - ``g_fade.u_fade/cyc_r[3]``
-     - ``g_fade.u_fade/prod_ir_r[26]``
+     - 1,473.7
+     - ``g_fade.u_fade/cyc_r[1]``
+     - ``g_fade.u_fade/prod_rr_r[28]``
      - absent
    * - fol_mf
-     - 846.3
+     - 769.1
      - ``u_mf/u_scale/amp_pos_r``
      - ``u_mf/et_prod_r[26]``
-     - 846.3
+     - 769.1
    * - fol_ingress
      - 1,658.1
      - ``i_s_axis_tuser[1]``
-     - ``u_ingress/u_fifo/slots_r[8]``
+     - ``u_ingress/u_fifo/slots_r[8][30]``
      - 1,652.8
    * - fol_spill
-     - 1,998.3
+     - 1,975.4
      - ``i_m_axi_awready``
-     - ``u_spill/u_wr/trk_r[100]``
-     - 1,998.3
+     - ``u_spill/u_wr/trk_r[156]``
+     - 1,975.4
    * - fol_jobq
      - 1,846.3
      - ``i_m_axi_rvalid``
      - ``u_jobq/u_fetch/end_left_r[6]``
      - 1,846.3
    * - fol_siso
-     - 1,151.0
-     - ``u_siso/u_dp/s2_tag_r[20]``
-     - ``u_siso/u_dp/cor_r[66]``
-     - 1,271.9
+     - 1,194.3
+     - ``u_siso/u_ctrl/o_cfg[56]``
+     - ``u_siso/u_dp/cor_r[74]``
+     - 1,394.5
    * - fol_ilv
-     - 1,666.1
-     - a ``u_ilv`` register that synthesis renamed
+     - 1,655.8
+     - ``u_ilv/wr_top_r``
      - ``u_ilv/u_ext_ram`` macro ``wmask_in[12]``
-     - 1,666.1
+     - 1,655.8
    * - fol_out
-     - 1,878.1
+     - 1,853.9
      - ``i_m_axi_wready``
-     - ``u_out/o_w[58]``
-     - 1,878.1
+     - ``u_out/o_w[5]``
+     - 1,853.9
    * - fol_regs
-     - 1,134.9
-     - ``u_acq/o_tok[696]``
+     - 1,081.3
+     - ``u_acq/o_tok[697]``
      - ``u_regs/u_prof/o_hold_cnt[94]``
-     - 1,134.9
+     - 1,081.3
    * - fol_axi_wr_arb
      - 2,190.4
      - ``i_m_axi_wready``
@@ -438,15 +438,13 @@ the worst over every endpoint in the unit.
 Every unit meets 320 MHz in both builds, with no negative slack anywhere, so
 no timing exception is needed. The start and end points are those of the
 default build. The tightest unit is ``fol_mf``, where the path runs from the
-scale sign through the timing-error product. In ``fol_siso`` the worst default path ends in the
-max* correction register and has 1,151.0 ps. Without the max* table the
-datapath (``u_dp``), which holds the add, compare, select loop, has
-1,430.6 ps, and the worst lean path is in the extrinsic output stage
-(``u_dp/u_out``). The worst ``fol_regs`` path starts in ``fol_acq``.
-The worst path from ``i_rst_n`` has 1,539.1 ps, into the ready outputs that
-reset holds low. The worst ``fol_ilv`` path ends at the lane mask of the
-extrinsic store, which one gate drives into 30 macro pins. Its fanout is
-buffered only at placement, so that slack is pessimistic.
+scale sign through the timing-error product. In ``fol_siso`` the worst default
+path ends in the max* correction register and has 1,194.3 ps, and the worst
+lean path, in the extrinsic output stage (``u_dp/u_out``), has 1,394.5 ps.
+The worst ``fol_regs`` path starts in ``fol_acq``. The worst ``fol_ilv``
+path ends at the lane mask of the extrinsic store, which one gate drives into
+many macro pins. Its fanout is buffered only at placement, so that slack is
+pessimistic.
 
 What was not run
 ----------------

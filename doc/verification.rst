@@ -91,8 +91,8 @@ entry.
        channel 0 sends 16 bursts of K = 64 back to back. Pending drops are
        reported, not failed.
 
-``make load`` takes about 18 minutes on a busy 8-core machine, most of it the
-front-end model and the 32.6 million simulated cycles, so it runs outside CI.
+``make load`` takes about 15 minutes on a busy 8-core machine, most of it the
+front-end model and the 39.2 million simulated cycles, so it runs outside CI.
 ``make load-mixed`` runs the ``mixed`` case and ``mixed_guard``, the same
 traffic with a 48-symbol guard on channel 0, which lets acquisition refill its
 history between that channel's bursts. Channel 0 starts 100 samples earlier
@@ -100,13 +100,14 @@ there, so that a burst of it ends while its pending slot still waits for the
 round-robin admission. You can run any case alone with
 ``python dv/load/run.py <case>``.
 
-The last runs, at commit a80a8ef, gave these results. Every job that was
-created completed once and matched the model bit for bit, and no sample or
-ring reservation was lost. Every case still fails, because acquisition misses
-a burst that follows the previous one with the minimum guard (a known issue),
-so the second burst of each channel makes no job. In the mixed cases a few
-long bursts are also missed after their noise lead-in, and the pending drop of
-``mixed_guard`` is the one expected from the review finding R14.
+The last run of ``full``, at commit cd6814d, missed one burst of 256. The
+model misses the same burst, so the front end and the model agree, but the
+case fails on it. Every job that was created completed once and matched the
+model bit for bit, and no sample, ring reservation or queue entry was lost.
+The ``mixed`` and ``mixed_guard`` rows come from commit a80a8ef, before
+acquisition could detect a burst one minimum guard after the previous one,
+so their misses include the bursts that follow with that guard. The pending
+drop of ``mixed_guard`` is the one expected from the review finding R14.
 
 .. list-table::
    :header-rows: 1
@@ -122,20 +123,12 @@ long bursts are also missed after their noise lead-in, and the pending drop of
      - Worst burst end to completion
    * - ``full``
      - 256
-     - 128
-     - 128
+     - 255
+     - 1
      - 0
-     - 48.1 % (126 jobs)
-     - 124
-     - 23.2 ms
-   * - ``ci``
-     - 256
-     - 129
-     - 127
-     - 0
-     - 34.1 % (123 jobs)
-     - 120
-     - 1.7 ms
+     - 48.8 %
+     - 125
+     - 23.4 ms
    * - ``mixed``
      - 143
      - 127
@@ -152,6 +145,8 @@ long bursts are also missed after their noise lead-in, and the pending drop of
      - not measured
      - 116
      - 21.7 ms
+
+The ``ci`` case runs in every ``make test``, where its figures are printed.
 
 The backlog counts jobs whose header was written and whose fetch had not yet
 started, so it holds the 64 queue entries and the rest in pending slots. The

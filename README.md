@@ -29,18 +29,25 @@ one interrupt. The RTL is SystemVerilog for one 320 MHz clock on ASAP7.
 
 - 128 channels at 50 ksym/s, two samples per symbol, on one front end with a
   20-cycle slot per sample and a 512-bit context record per channel.
-- Preamble acquisition with a noise-scaled threshold and a held candidate that
-  a stronger peak can replace, coarse timing, frequency and phase by CORDIC.
+- Preamble acquisition with a noise-scaled threshold, a held candidate that a
+  stronger peak can replace, a noise estimate kept across bursts so that a
+  channel detects again one minimum guard after a burst or a dropped false
+  alarm, and coarse timing, frequency and phase by CORDIC.
 - NCO derotation, cubic Farrow interpolation, decision-directed carrier and
-  timing loops with a Doppler-rate integrator.
-- Pilot-aided fade compensation (default build, `FADE_EN`).
+  timing loops with a Doppler-rate integrator, and a carrier loop that narrows
+  as the burst goes on.
+- Pilot-aided fade compensation smoothed over every pilot group (default
+  build, `FADE_EN`).
 - h0 matched filter from a software-loaded 16-tap table, lead verification
-  that drops false alarms, SNR estimate and capped 6-bit LLR scaling.
+  that drops false alarms, SNR estimate and capped LLR scaling in quarter-LLR
+  steps.
 - Per-channel rings with self-contained 32-byte job headers, a 64-entry job
-  queue with a pending slot per channel, and exact aborts on channel reset.
+  queue with a pending slot per channel, exact aborts on channel reset, and
+  the burst's sequence number on every result.
 - One sliding-window max-log-MAP engine (eight ACS units, window 32) for the
   four-state inner trellis and the 16-state outer code with software
-  generators, optional max* table (`MAXSTAR_EN`).
+  generators, optional max* table (`MAXSTAR_EN`), within 12 cycles per
+  information bit per iteration for every accepted burst.
 - Add-only QPP interleaver, CRC-16 early stop, a profile checker that proves
   each committed permutation is a bijection, and two profile copies so a
   commit never changes a burst in flight.
@@ -58,97 +65,150 @@ The lean build sets `FADE_EN = 0` and `MAXSTAR_EN = 0`.
 - `doc/design_review.rst`: the review findings, their fixes and the tests that
   cover them.
 - `doc/synthesis.rst`: the RAM report and the ASAP7 synthesis flow.
-- `doc/verification.rst`: the mutants, their proofs and their waiver.
+- `doc/verification.rst`: the load test, the mutants, the formal proofs and
+  the checks that each proof and assertion can fail.
 - `sw/fol_regs.h`: the register header for software.
 
 ## Running the checks
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, GNU make and Python
-3.11. The CI entry point `.ci/run` creates a Python environment in
-`build/venv` from `dv/requirements.txt` and then runs the test command:
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+yices and bitwuzla, GNU make and Python 3.11. The CI entry point `.ci/run`
+creates a Python environment in `build/venv` from `dv/requirements.txt` and
+then runs the test command:
 
 ```
 make ci PYTHON=build/venv/bin/python
 ```
 
-`make ci` runs, in order:
+`make ci` runs these targets:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and the lean build, waivers in `syn/lint_waivers.vlt` and inline, each with its reason |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make ram-report` | lists every RAM wrapper by unit and fails above 160,000 bits |
-| `make test` | every cocotb unit and top-level test and the model's own tests, through pytest on all cores |
-| `make mutants` | the mutants of the units whose tests pass (see `dv/mutants/mutants.tsv`) |
+| `make formal` | the SymbiYosys proofs of the three correctness properties, each by induction and bounded from reset |
+| `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores |
+| `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
+| `make mutants` | the 30 mutants against their unit tests, and the equivalence proofs of the survivors (see `dv/mutants/mutants.tsv`) |
 
-On the last full run of `.ci/run` (about 17 minutes on 8 cores), `make test`
-gave 98 passed and 3 expected failures, which are the known issues below, and
-`make mutants` killed 21 of the 30 mutants, with 8 proved equivalent and 1
-waived (`doc/verification.rst`).
+These targets run outside CI:
 
-`make synth` (outside CI, about 17 minutes a build) synthesizes both builds
-with OpenROAD-flow-scripts for ASAP7 and reports area and timing by unit.
+| Target | What it does | Time |
+|---|---|---|
+| `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | about 15 minutes |
+| `make load-mixed` | the mixed-length case of review finding R14, in two cases | not timed |
+| `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | see below |
+| `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | see below |
+| `make link-fade` | burst error rate in Clarke fading with and without fade compensation | see below |
+| `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
+
+The link targets run the bit-exact model, print each figure with a PASS or
+MISS line against its target and exit non-zero on a miss. `LINK_ARGS` passes
+options such as burst counts (`dv/link/common.py`). A full `make link` needs
+about 40,000 core-seconds, so plan on about 1.5 hours on 8 free cores. The
+fading run of the results below (128 bursts a point) took 7 minutes on 3
+cores.
 
 The tests are in `dv/tests/<unit>/` for each unit, `dv/tests/top/` for the
 whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
-for detection, verification, tracking, spilled LLRs and headers) and
+for detection, verification, tracking, spilled LLRs and headers,
+`test_resets.py`, `test_axi_errors.py` and `test_decode_stop.py` for resets,
+quiesce, AXI errors and early stop, `test_link_top.py` for fading, range
+edges and Doppler rate), `dv/tests/load/` for the reduced load test and
 `dv/tests/model/` for the reference model itself. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
-and decoder, and floating-point twins of both.
+and decoder, their batch versions and floating-point twins. The proofs are in
+`dv/formal/` and the assertions they share with simulation in `dv/sva/`.
 
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Engine cycles per information bit per iteration, K = 1,024 | at most 12 | 9.65 | `make test` (`dv/tests/siso`) |
-| Same, K = 64 at the maximum pilot overhead | at most 12 | 13.25 (D = 8, P = 1), 13.19 (D = 128, P = 16), missed | `make test` (`dv/tests/siso`) |
-| SRAM, logical bits | at most 160,000 | 149,696 (170,384 after rounding to macro shapes) | `make ram-report` |
-| Setup slack at 320 MHz, slow corner, after synthesis | not negative | +846 ps worst (fol_mf), both builds | `make synth` |
-| Standard-cell area | reported | 36,747 um² default, 33,715 um² lean | `make synth` |
+| Engine cycles per information bit per iteration, worst accepted burst (K = 80, D = 8, P = 1) | at most 12 | 11.81 | `make test` (`dv/tests/siso`) |
+| Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.67 and 11.61 | `make test` (`dv/tests/siso`) |
+| Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.03 and 9.58 | `make test` (`dv/tests/siso`) |
+| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | 255 of 256 bursts decoded bit-exact, 1 missed by acquisition (the model misses it too), no drop in the stream, rings, pending slots or queue. Engine busy 48.8 %, deepest backlog 125 jobs, worst burst end to completion 23.4 ms | `make load` |
+| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop | `make load-mixed` |
+| SRAM, logical bits | at most 160,000 | 157,888 (180,112 after rounding to macro shapes) | `make ram-report` |
+| Setup slack at 320 MHz, slow corner, after synthesis | not negative | +769 ps worst (fol_mf), both builds | `make synth` |
+| Standard-cell area | reported | 34,248 µm² default, 31,143 µm² lean, plus 12,083 µm² of RAM macros | `make synth` |
+| Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 179,216 generic cells, passes | `make synth-lean` |
+| Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024, default build | at most 0.3 dB | −0.77 dB (fixed 3.87 dB, floating point 4.64 dB) | `make link-fixed` |
+| Same, lean build at K = 1,024, both builds at K = 64 | at most 0.3 dB | not measured, see known issues | `make link-fixed` |
+| Synchronization loss at BER 1e-4 | at most 0.5 dB | not measured, see known issues | `make link-sync` |
+| Missed bursts near that Eb/N0, K = 1,024, default build | at most 1% | about 22% (14 of 72 at 4.50 dB, 50 of 216 at 4.75 dB), missed | `make link-sync` |
+| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 128 bursts a point | default build below lean build | 0.23, 0.26, 0.84 against 0.27, 0.34, 0.92 | `make link-fade` |
+| Correctness properties | proved | 11 of 11 tasks pass: five proofs by k-induction (unbounded) and six bounded runs from reset | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
-| Fixed-point loss against a floating-point receiver at BER 1e-4 | at most 0.3 dB | not measured yet | |
-| Synchronization loss, missed-burst rate | 0.5 dB, 1% | not measured yet | |
-| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | not measured yet | |
+
+The link figures come from the bit-exact model. Eb/N0 counts the energy of
+the whole burst from the first preamble symbol per information bit. The
+default build comes out ahead of its floating-point reference. Its max* table
+brings it toward log-MAP, and on the same bursts the floating-point
+max-log-MAP decoder failed some whole bursts that the fixed-point decoder,
+with its extrinsic values limited to 6 bits, decoded.
 
 Timing is after synthesis only, with ideal clocks and no wires, so layout will
 lose margin. `make pnr` is not built yet.
 
 ## Known issues
 
-- The engine misses the 12-cycle budget at K = 64 (13.25 and 13.19 cycles per
-  bit per iteration). Reading each a priori value once, in order, sets a floor
-  near 12.4 for this architecture. The budget tests `test_siso_budget_k64` and
-  `test_siso_lean_budget_k64` stay in the suite as expected failures.
-- After a burst or a false alarm, acquisition needs 128 samples of history
-  before it can detect again, so a burst that follows with the minimum guard
-  of 8 symbols is missed. The model test `test_back_to_back_minimum_guard` is
-  an expected failure.
-- Acquisition on the model misses about 9% of bursts at Es/N0 = 0 dB, far
-  from the 1% target, and noise before a burst can commit a candidate that
-  blocks the real burst. The top-level tests set `ACQ_THR` to 72 and
-  `NOISE_SHIFT` to 8 for their noise lead-ins.
-- The timing parabola of acquisition can meet a denominator below 2 or a
-  fraction above 16 when the peak arrives on the last sample before the
-  history is full. The specification does not define that case, and the
-  model stops with an error there.
-- On the model at Es/N0 = 3 dB the fixed-point front end gives 19% raw sign
-  errors with fade compensation and 5% without, against 2.5% for the
-  floating-point twin. The fade estimate at P = 4 is the main cause.
+- Acquisition misses far more bursts than the 1% target. `make link-sync`
+  missed about 22% of K = 1,024 bursts near BER 1e-4, and the model misses
+  about 5% at detection and 21% end to end at Es/N0 = 0 dB for K = 64. Most
+  misses are correct detections that then fail lead verification at low SNR,
+  or noise detections ahead of the burst that fail verification and block it.
+  A coherent frequency-step detection metric was designed and reviewed (rows
+  A1 to A9 of the review table) but not built, because on the model it
+  committed early on correlation sidelobes of strong bursts.
+- The synchronization loss is not measured, because the runs were stopped
+  before the sync receiver bracketed BER 1e-4. With the whole front end in
+  the loop the raw sign errors are about twice those of the floating-point
+  twin with ideal synchronization (5.0% against 2.5% at Es/N0 = 3 dB and
+  K = 64), and a K = 1,024 burst now and then slips a carrier cycle near
+  Es/N0 = 1 dB. Fade compensation costs in AWGN (5.0% raw errors against
+  3.9% for the lean build at 3 dB).
+- The fixed-point loss is measured only for the default build at K = 1,024.
+  The lean build at K = 1,024 (still 1.3e-4 at 3.96 dB) and both builds at
+  K = 64 (float reference 7.26 dB, fixed still 1.8e-4 and 1.3e-4 at
+  7.27 dB) were stopped before they bracketed BER 1e-4. A full `make link`
+  needs about 1.5 hours on 8 free cores.
+- In Clarke fading at fd·T 0.001 the margin of the default build is small. A
+  separate model run of 352 bursts gave both builds the same burst error
+  rate there.
+- `make load` fails on one burst of 256 that acquisition misses, the same
+  burst the model misses. The reduced load test in `make test` is a strict
+  expected failure for the same reason (`dv/tests/load`).
+- The reset values of the profile's lead pattern, pilot pattern and
+  verification threshold are 0. With them noise makes jobs and real bursts
+  fail verification, so the tests, the load test and the link runs program
+  the lead pattern 0x00B5A6C3, the pilot pattern 0x6 and a threshold of
+  0x8000. The unit test `acq_preamble_like_noise` keeps the threshold 64 and
+  noise shift 6 it was drawn for.
+- `make test` takes longer than the ten minutes aimed at, because the
+  top-level tests simulate whole bursts through cocotb. `ring_wrap` is the
+  longest single test.
+- Completion of every job is proved only in parts. The job queue proof runs
+  with a 2-entry queue, progress is a bounded check of the decode stage to
+  depth 24 under a fair environment, the spill part of "exactly once" is
+  checked in simulation only, `siso_ext` takes the state metrics as free
+  inputs, and the bounded interleaver task cannot reach a fault after the
+  168-cycle map sweep (`doc/verification.rst`).
+- A channel reset with its job in the pending slot is tested at unit level
+  (`dv/tests/spill`) but not at the top level, where it needs 64 queued
+  jobs. The ring's units in use are not visible in a register, so the
+  top-level tests check the ring write positions only.
+- The specification leaves open when the AXI manager's valid signals drop in
+  reset, and the commit that falls on the detection cycle cannot be placed
+  from the ports, so the test places it clearly before and after.
 - The two profile copies (2,112 bits), the acquisition reference (512 bits)
   and the channel profile selects (384 bits) are registers in fol_regs, not
   RAM behind the wrappers, because four front-end units read a profile in
   every slot.
 - With mixed burst lengths at worst-case alignment, a channel that sends
   short bursts can lose bursts while its pending slot waits. They are counted
-  in `CNT_PEND_DROP`.
-- Results of jobs that complete without decoding (ABORTED, SPILL_ERROR,
-  FETCH_ERROR) carry the channel and status only, with the sequence number 0.
-- `make test` takes about 11 minutes on 8 cores, longer than the ten minutes
-  aimed at, because the top-level tests simulate whole bursts.
-- The quiesce and block-only reset sequence has no top-level test yet. The
-  top-level reset test covers `i_rst_n` in mid-traffic.
+  in `CNT_PEND_DROP` (1 in `make load-mixed`).
 - The mutant survivor M25 is waived: it differs only if a held profile copy
   changes in mid-burst, which fol_regs never allows, and no proof was made.
-- Not built yet: the coverage and formal targets, `make pnr`, the fixed-point
-  and synchronization loss measurements, the 128-channel load test, and
-  top-level tests in fading channels.
+- Not built yet: the coverage target and `make pnr`.
