@@ -92,6 +92,13 @@ make ci PYTHON=build/venv/bin/python
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
 | `make mutants` | the 30 mutants against their unit tests, and the equivalence proofs of the survivors (see `dv/mutants/mutants.tsv`) |
 
+On the last full run of `.ci/run` on a clean clone (about 42 minutes on 8
+cores), `make formal` passed 11 of 11 tasks, `make test` gave 160 passed and
+1 expected failure (the reduced load test, a known issue below),
+`make synth-lean` passed with 179,216 cells, and `make mutants` killed 21 of
+the 30 mutants, with 8 proved equivalent and 1 waived
+(`doc/verification.rst`).
+
 These targets run outside CI:
 
 | Target | What it does | Time |
@@ -186,9 +193,10 @@ lose margin. `make pnr` is not built yet.
   the lead pattern 0x00B5A6C3, the pilot pattern 0x6 and a threshold of
   0x8000. The unit test `acq_preamble_like_noise` keeps the threshold 64 and
   noise shift 6 it was drawn for.
-- `make test` takes longer than the ten minutes aimed at, because the
-  top-level tests simulate whole bursts through cocotb. `ring_wrap` is the
-  longest single test.
+- `make test` takes about 31 minutes on 8 cores, against the ten minutes
+  aimed at, because the top-level tests simulate whole bursts through cocotb.
+  `ring_wrap`, which wraps a 4 KB ring more than twice on one channel, takes
+  about 21 minutes of it alone.
 - Completion of every job is proved only in parts. The job queue proof runs
   with a 2-entry queue, progress is a bounded check of the decode stage to
   depth 24 under a fair environment, the spill part of "exactly once" is
