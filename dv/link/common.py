@@ -17,7 +17,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from model import burst, channel, decoder, decoder_batch, float_rx, frontend  # noqa: E402
+from model import burst, channel, decoder, decoder_batch, float_rx, frontend, mf_batch  # noqa: E402
 
 LEVEL = 512.0
 
@@ -78,10 +78,9 @@ def link_profile(k, **changes):
     if k not in QPP:
         raise ValueError(f"no interleaver coefficients for K = {k}")
     f1, f2 = QPP[k]
-    base = dict(k=k, d=32, p=4, lead_len=24, lead_pat=0x00B5A6C3, pilot_pat=0x6, f1=f1, f2=f2, iter_limit=6,
-                verify_thr=0x8000)
+    base = dict(k=k, d=32, p=4, lead_len=24, f1=f1, f2=f2, iter_limit=6)
     base.update(changes)
-    return burst.Profile(**base)
+    return burst.with_profile(**base)
 
 
 def link_config(profile, fade_en, changes):
@@ -226,14 +225,18 @@ def run_fixed(task, rng):
     # Detection is given, so verification must pass
     cfg = link_config(replace(profile, verify_thr=0), False, task["config"])
     esn0_db = esn0_of(task["ebn0"], profile)
-    infos, spilled = [], []
+    infos, i_rows, q_rows = [], [], []
     for _ in range(task["count"]):
         bst = burst.random_burst(rng, profile)
         _, i_val, q_val = ideal_samples(bst, esn0_db, rng)
-        done = ideal_fixed_job(cfg, profile, i_val, q_val)
-        if done is not None:
-            infos.append(bst.info)
-            spilled.append(done)
+        infos.append(bst.info)
+        i_rows.append(i_val)
+        q_rows.append(q_val)
+
+    # Filter every burst at once, bit-exact with ideal_fixed_job
+    batch = mf_batch.ideal_fixed_batch(cfg, profile, np.array(i_rows), np.array(q_rows))
+    infos = [info for info, valid in zip(infos, batch.valid) if valid]
+    spilled = batch.spilled()
     return decode_variants(task, task["count"], task["count"] - len(spilled), infos, spilled)
 
 
