@@ -6,8 +6,8 @@ import numpy as np
 
 from . import frontend
 
-# Quarter-turn removal j^r as (re from re, re from im, im from re, im from im)
-ROTATION = np.array([(1, 0, 0, 1), (0, 1, -1, 0), (-1, 0, 0, -1), (0, -1, 1, 0)], dtype=np.int64)
+# Real part after removing the quarter turn j^r, as weights of (re, im)
+ROTATION = np.array([(1, 0), (0, 1), (-1, 0), (0, -1)], dtype=np.int64)
 
 AMP_W = 12
 POW_MAX = (1 << 18) - 1
