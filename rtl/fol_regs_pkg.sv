@@ -122,14 +122,14 @@ package fol_regs_pkg;
       d: 8'd32,
       p: 5'd4,
       lead_len: 6'd24,
-      lead_pat: '0,
-      pilot_pat: '0,
+      lead_pat: LEAD_MAX'(32'h00B5_A6C3),
+      pilot_pat: PILOT_MAX'(16'h0006),
       gen0: GEN_W'(5'o23),
       gen1: GEN_W'(5'o35),
       f1: QPP_W'(101),
       f2: QPP_W'(42),
       iter_limit: ITER_W'(6),
-      verify_thr: 16'd0
+      verify_thr: 16'h8000
   };
 
   // Completion entry flag inside comp_entry_t.reserved_flags

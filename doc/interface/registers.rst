@@ -524,7 +524,8 @@ captures the old copy, and that copy then has a holder. A later commit of p
 is refused with ``COMMIT_BUSY`` until the burst ends.
 
 After reset both copies of every profile and the shadow hold the default
-profile below, and ``prof_cur`` is 0.
+profile below, and ``prof_cur`` is 0. Its patterns and verification threshold
+are those the link measurements on the model were made with.
 
 .. list-table:: Default profile
    :header-rows: 1
@@ -542,9 +543,12 @@ profile below, and ``prof_cur`` is 0.
    * - LEAD_LEN
      - 24
      -
-   * - lead and pilot patterns
-     - 0
-     - every known symbol is +1
+   * - lead pattern
+     - 0x00B5A6C3
+     -
+   * - pilot pattern
+     - 0x6
+     -
    * - gen0, gen1
      - 23, 35 (octal)
      -
@@ -556,8 +560,8 @@ profile below, and ``prof_cur`` is 0.
      - 6
      -
    * - verification threshold
-     - 0
-     - load your own value
+     - 0x8000
+     - a squared lead correlation of one half
 
 Front-end settings and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -28,14 +28,14 @@ class Profile:
     d: int = 32
     p: int = 4
     lead_len: int = 24
-    lead_pat: int = 0
-    pilot_pat: int = 0
+    lead_pat: int = 0x00B5A6C3
+    pilot_pat: int = 0x6
     gen0: int = 0o23
     gen1: int = 0o35
     f1: int = 101
     f2: int = 42
     iter_limit: int = 6
-    verify_thr: int = 0
+    verify_thr: int = 0x8000
 
     @property
     def n(self):

@@ -9,7 +9,7 @@ import pytest
 from model import burst, channel, float_rx, frontend
 
 HEADER = Path(__file__).resolve().parents[3] / "sw" / "fol_regs.h"
-PROFILE = burst.with_profile(lead_len=24, lead_pat=0x00B5A6C3, pilot_pat=0x6, verify_thr=0x8000)
+PROFILE = burst.DEFAULT_PROFILE
 
 
 def header_value(name):
@@ -49,6 +49,15 @@ def test_reset_settings_match_header():
     for name in ("carrier_kp", "carrier_ki", "carrier_kr", "timing_kp", "timing_ki", "doppler_rate_max",
                  "fade_shift", "fade_slope_max", "snr_shift", "llr_scale_max"):
         assert getattr(default, name) == getattr(cfg, name), name
+
+
+def test_reset_profile_matches_header():
+    words = frontend.profile_words(burst.DEFAULT_PROFILE)
+    for name, value in zip(("K", "FRAME", "LEAD", "PILOT", "CODE", "QPP", "VERIFY"), words):
+        print(f"FOL_PROF_{name}_RESET = {value:#010x}")
+        assert header_value(f"FOL_PROF_{name}_RESET") == value, name
+    cfg = frontend.reset_config()
+    assert all(copy == burst.DEFAULT_PROFILE for pair in cfg.prof for copy in pair)
 
 
 @pytest.mark.parametrize("sym_cnt,step", [(0, 0), (9, 0), (135, 0), (136, 1), (263, 1), (264, 2), (4095, 2)])

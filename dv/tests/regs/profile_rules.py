@@ -7,14 +7,14 @@ DEFAULT = {
     "d": 32,
     "p": 4,
     "lead_len": 24,
-    "lead_pat": 0,
-    "pilot_pat": 0,
+    "lead_pat": 0x00B5A6C3,
+    "pilot_pat": 0x6,
     "gen0": 0o23,
     "gen1": 0o35,
     "f1": 101,
     "f2": 42,
     "iter_limit": 6,
-    "verify_thr": 0,
+    "verify_thr": 0x8000,
 }
 
 WIDTHS = {
