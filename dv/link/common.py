@@ -78,10 +78,9 @@ def link_profile(k, **changes):
     if k not in QPP:
         raise ValueError(f"no interleaver coefficients for K = {k}")
     f1, f2 = QPP[k]
-    base = dict(k=k, d=32, p=4, lead_len=24, lead_pat=0x00B5A6C3, pilot_pat=0x6, f1=f1, f2=f2, iter_limit=6,
-                verify_thr=0x8000)
+    base = dict(k=k, d=32, p=4, lead_len=24, f1=f1, f2=f2, iter_limit=6)
     base.update(changes)
-    return burst.Profile(**base)
+    return burst.with_profile(**base)
 
 
 def link_config(profile, fade_en, changes):
