@@ -7,8 +7,8 @@ from model import burst, decoder, decoder_batch, float_dec
 
 SEED = 4410
 MAXSTAR = [5, 4, 3, 2, 2, 1, 1, 0]
-SHORT = burst.Profile(k=64, d=32, p=4, lead_len=24, lead_pat=0x00B5A6C3, pilot_pat=0x0006, f1=101, f2=42)
-LONG = burst.Profile(k=1024, d=64, p=8, lead_len=24, lead_pat=0x00B5A6C3, pilot_pat=0x5A, f1=17, f2=174)
+SHORT = burst.DEFAULT_PROFILE
+LONG = burst.with_profile(k=1024, d=64, p=8, pilot_pat=0x5A, f1=17, f2=174)
 
 
 def noisy_bursts(rng, profile, count, amplitude, sigma):

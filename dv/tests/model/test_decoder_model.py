@@ -6,8 +6,7 @@ import pytest
 from model import burst, decoder, float_dec, records
 
 SEED = 20260
-PROFILE = burst.Profile(k=64, d=32, p=4, lead_len=24, lead_pat=0x00B5A6C3, pilot_pat=0x0006,
-                        gen0=0o23, gen1=0o35, f1=101, f2=42, iter_limit=6)
+PROFILE = burst.DEFAULT_PROFILE
 
 
 def clean_llrs(bst, amplitude):

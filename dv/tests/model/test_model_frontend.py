@@ -5,7 +5,7 @@ import pytest
 
 from model import burst, channel, float_rx, frontend, gmsk, records
 
-LEAD_PROFILE = burst.with_profile(lead_len=24, lead_pat=0x00B5A6C3, verify_thr=20000)
+LEAD_PROFILE = burst.with_profile(verify_thr=20000)
 
 
 def make_config(profile=LEAD_PROFILE, **changes):
