@@ -13,7 +13,7 @@ from model import burst as tx  # noqa: E402
 from model import frontend as fe  # noqa: E402
 
 TIMEOUT_US = 3000
-PROFILE = tx.with_profile(tx.DEFAULT_PROFILE, lead_len=24)
+PROFILE = tx.DEFAULT_PROFILE
 
 
 def count_strobes(rec, group):
@@ -185,7 +185,7 @@ async def fade_reset_mid_burst(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def fade_strong_signal(dut):
     """A clean burst far above the nominal level fills the pattern accumulators, bit-exact with the model."""
-    profile = tx.with_profile(PROFILE, lead_len=32, d=128, p=16, pilot_pat=0x0)
+    profile = tx.with_profile(PROFILE, lead_len=32, d=128, p=16, lead_pat=0x0, pilot_pat=0x0)
     cfg = su.make_config(profile, fade_slope_max=63, fade_shift=6)
     drv = su.SlotDriver(dut, cfg)
     await drv.start()
@@ -203,7 +203,7 @@ async def fade_strong_signal(dut):
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def fade_accumulator_limits(dut):
     """Records entered with the group accumulators at their 12-bit limits saturate as the model does."""
-    profile = tx.with_profile(PROFILE, lead_len=32, d=128, p=16, pilot_pat=0x0)
+    profile = tx.with_profile(PROFILE, lead_len=32, d=128, p=16, lead_pat=0x0, pilot_pat=0x0)
     cfg = su.make_config(profile, fade_slope_max=63, fade_shift=6)
     drv = su.SlotDriver(dut, cfg)
     await drv.start()

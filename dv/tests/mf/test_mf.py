@@ -11,7 +11,7 @@ from model import burst as tx
 from model import frontend as fe
 
 TIMEOUT_US = 3000
-PROFILE = tx.with_profile(tx.DEFAULT_PROFILE, lead_len=24, verify_thr=int(0.5 * 65536))
+PROFILE = tx.DEFAULT_PROFILE
 
 
 async def run_burst(drv, cfg, slots, rec, ch=3, label=""):
