@@ -79,6 +79,13 @@ are lost or flagged, depending on where they were.
 
 No port accepts a transfer while the logic behind it is in reset.
 
+The reset is synchronous. While ``i_rst_n`` is low, ``o_s_axis_tready``,
+``o_apb_pready``, ``o_m_axi_bready`` and ``o_m_axi_rready`` are low in every
+cycle. ``o_m_axi_awvalid``, ``o_m_axi_wvalid`` and ``o_m_axi_arvalid`` are low
+from the first rising edge of the clock that samples ``i_rst_n`` low until
+reset ends, so hold ``i_rst_n`` low for at least one clock edge. A
+transaction that was under way when reset came is abandoned with its job.
+
 Burst format
 ------------
 

@@ -49,11 +49,10 @@ format is also decoded by the scalar decoder model, which must agree. The
 model results are kept in the run folder until the case or the model changes.
 Every burst carries the complement of its CRC, so no job stops early and every
 job runs to the iteration limit of 6. The block keeps its register reset
-values except for the memory layout (``RING_SIZE`` 2, and ``COMP_LOG2`` large
-enough for every result), the front-end tables and settings, which are those
-of the model's configuration with ``ACQ_THR`` 72 and ``NOISE_SHIFT`` 8, and a
-profile with the lead and pilot patterns and the verification threshold
-(0x8000) of the top-level tests.
+values, the profile and the detection settings included, except for the
+memory layout (``RING_SIZE`` 2, and ``COMP_LOG2`` large enough for every
+result) and the front-end tables (preamble, acquisition reference and
+matched-filter taps), which are those of the model's configuration.
 
 ``dv/load/check.py`` passes a run when all of these hold:
 
