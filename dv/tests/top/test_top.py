@@ -1,14 +1,11 @@
 """Top-level tests from the sample stream to the completion ring."""
 
 import os
-from pathlib import Path
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from common import runner
 from model import burst, channel, records
 from top_env import (
     INIT_CYCLES,
@@ -19,6 +16,7 @@ from top_env import (
     front_end_config,
     model_spills,
     spilled_symbols,
+    top_entries,
 )
 
 ESN0_DB = 14.0
@@ -41,6 +39,10 @@ FADE_EN = os.environ.get("FOL_FADE_EN", "1") == "1"
 # Eight times the real rate per channel; a channel still sees one sample every
 # 400 cycles, well above the front end's pipeline residency.
 FAST_FRAME = 400
+
+# A lone channel can take a sample every six slots (120 cycles), so a test of
+# one channel that is not about the sample rate runs it at 128 cycles a sample
+ONE_CHANNEL_FRAME = 128
 
 
 class Traffic:
@@ -212,14 +214,25 @@ async def ring_wrap(dut):
     """A 4 KB ring that wraps more than twice."""
     profile = profile_with()
     layout = {"ring_size": 1, "comp_log2": 5}
-    env, cfg = await bring_up(dut, 16, {0: profile}, [30], layout=layout)
+    env, cfg = await bring_up(dut, 16, {0: profile}, [30], layout=layout, frame_cycles=ONE_CHANNEL_FRAME)
     traffic = Traffic(env, 16)
     units = 1 + -(-spilled_symbols(profile) // 32)
-    count = 2 * (128 // units) + 4
-    dut._log.info("%d bursts of %d ring units each into a 128-unit ring", count, units)
+    ring_units = env.scoreboard.ring_units()
+    count = 2 * (ring_units // units) + 4
+    dut._log.info("%d bursts of %d ring units each into a %d-unit ring", count, units, ring_units)
+    if count * units <= 2 * ring_units:
+        env.error(f"{count} bursts of {units} units do not wrap the {ring_units}-unit ring twice")
     traffic.add(30, profile, count=count, gap=(SHORT_GAP, SHORT_GAP + 8.0))
     traffic.start(cfg)
     await finish(env, traffic, run_cycles(traffic, env))
+
+    # Check that no sample or burst was dropped on the way
+    for name in ("OVERFLOW", "RING_FULL", "PEND_DROP"):
+        value = await env.regs.counter(name)
+        dut._log.info("CNT_%s = %d", name, value)
+        if value:
+            env.error(f"CNT_{name} is {value} after the ring test, expected 0")
+    env.check(final=True)
 
 
 @cocotb.test()
@@ -442,24 +455,4 @@ TOP_TESTS = [
 LEAN_TESTS = ["one_channel", "zero_data_llrs"]
 
 
-def _run(build_name, testcase, file_list, parameters, features):
-    runner.run(
-        toplevel="fol_tb_top",
-        sources=runner.rtl_files(file_list) + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
-        test_module="test_top",
-        test_dir=Path(__file__).parent,
-        build_name=build_name,
-        parameters=parameters,
-        testcase=testcase,
-        extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
-    )
-
-
-@pytest.mark.parametrize("testcase", TOP_TESTS)
-def test_top(testcase):
-    _run("top/full", testcase, "fol.f", {}, 1)
-
-
-@pytest.mark.parametrize("testcase", LEAN_TESTS)
-def test_top_lean(testcase):
-    _run("top/lean", testcase, "fol_lean.f", {"FADE_EN": 0, "MAXSTAR_EN": 0}, 0)
+test_top, test_top_lean = top_entries("test_top", TOP_TESTS, LEAN_TESTS, ports_only=True)

@@ -885,31 +885,42 @@ class Env:
 # Pytest runs of the top-level testbench
 
 
-def run_top(test_module, testcase, lean=False):
-    """Build fol_tb_top in the full or the lean build and run one cocotb test of test_module."""
+# Verilator options of the port-only builds. The runner of cocotb makes every
+# signal public, and the later --no-public-flat-rw takes that back.
+PORTS_ONLY_ARGS = ["--no-public-flat-rw", str(runner.ROOT / "dv" / "tb" / "fol_tb_top.vlt")]
+
+
+def run_top(test_module, testcase, lean=False, ports_only=False):
+    """Build fol_tb_top in the full or the lean build and run one cocotb test of test_module.
+
+    With ports_only only the harness ports are visible to the test, which
+    simulates several times faster, in a build folder of its own.
+    """
     features = 0 if lean else 1
+    build_name = "top/lean" if lean else "top/full"
     runner.run(
         toplevel="fol_tb_top",
         sources=runner.rtl_files("fol_lean.f" if lean else "fol.f") + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
         test_module=test_module,
         test_dir=Path(__file__).parent,
-        build_name="top/lean" if lean else "top/full",
+        build_name=f"{build_name}_ports" if ports_only else build_name,
         parameters={"FADE_EN": 0, "MAXSTAR_EN": 0} if lean else {},
         testcase=testcase,
         extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
+        extra_args=PORTS_ONLY_ARGS if ports_only else None,
     )
 
 
-def top_entries(test_module, testcases, lean_testcases=None):
+def top_entries(test_module, testcases, lean_testcases=None, ports_only=False):
     """Pytest functions that run testcases in the full build and lean_testcases (the same by default) in the lean one."""
     import pytest
 
     @pytest.mark.parametrize("testcase", testcases)
     def full(testcase):
-        run_top(test_module, testcase)
+        run_top(test_module, testcase, ports_only=ports_only)
 
     @pytest.mark.parametrize("testcase", testcases if lean_testcases is None else lean_testcases)
     def lean(testcase):
-        run_top(test_module, testcase, lean=True)
+        run_top(test_module, testcase, lean=True, ports_only=ports_only)
 
     return full, lean

@@ -1,0 +1,7 @@
+`verilator_config
+// Harness ports visible to cocotb
+
+// Only the ports of the harness are public in the port-only builds. With every
+// signal public, Verilator evaluates most of the design's logic on each call
+// from cocotb, which makes the simulation about six times slower.
+public_flat_rw -module "fol_tb_top" -var "*"
