@@ -27,14 +27,9 @@ SPILL_GRACE_CYCLES = 30_000
 DECODE_CYCLES_PER_JOB = 15_000
 MAX_FREQ = 0.019
 
-# Verification needs a squared lead correlation of one half
-VERIFY_THR = 0x8000
-
 
 def profile_with(**changes):
-    base = dict(lead_len=24, verify_thr=VERIFY_THR)
-    base.update(changes)
-    return burst.with_profile(burst.DEFAULT_PROFILE, **base)
+    return burst.with_profile(burst.DEFAULT_PROFILE, **changes)
 
 
 class FrontEndCase:
@@ -248,7 +243,7 @@ async def interleaved_awgn(dut):
     """Four channels, two profiles, random timing, phase and frequency within the acquisition range."""
     rng = np.random.default_rng(32)
     first = profile_with()
-    second = profile_with(lead_pat=0x00C3A5, pilot_pat=0x6, d=40, p=5, f1=11, f2=84)
+    second = profile_with(lead_pat=0x00C3A5, d=40, p=5, f1=11, f2=84)
     plans = [
         ChannelPlan(3, [random_part(rng, first), random_part(rng, first, lead_in=(60, 90))]),
         ChannelPlan(40, [random_part(rng, second)], profile_index=2),

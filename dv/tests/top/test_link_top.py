@@ -84,7 +84,7 @@ async def clarke_faded(dut):
     At Es/N0 = 20 dB the burst at fd·T = 0.003 must decode with CRC pass. The one at 0.01 meets a
     deep fade in this stimulus and fails the CRC in the model too, so it must only match the model.
     """
-    profile = profile_with(pilot_pat=0x6)
+    profile = profile_with()
     plans = [
         ChannelPlan(12, [LinkPart(profile, lead_in=90, frac=0.4, phase=0.8, freq=0.006, esn0_db=20.0,
                                   doppler=0.003)]),
@@ -101,7 +101,7 @@ async def acquisition_edges(dut):
 
     At Es/N0 = 10 dB on a static channel every burst must decode with CRC pass.
     """
-    profile = profile_with(pilot_pat=0x6)
+    profile = profile_with()
     plans = [
         ChannelPlan(30, [LinkPart(profile, lead_in=80, frac=0.0, phase=3.1, freq=FREQ_EDGE, esn0_db=10.0)]),
         ChannelPlan(31, [LinkPart(profile, lead_in=85, frac=FRAC_EDGE, phase=-3.1, freq=-FREQ_EDGE,
@@ -119,7 +119,7 @@ async def doppler_rate_max(dut):
 
     At Es/N0 = 10 dB both bursts must decode with CRC pass.
     """
-    profile = profile_with(pilot_pat=0x6)
+    profile = profile_with()
     plans = [
         ChannelPlan(60, [LinkPart(profile, lead_in=80, frac=0.3, phase=0.5, freq=-FREQ_EDGE, rate=RATE_MAX,
                                   esn0_db=10.0)]),

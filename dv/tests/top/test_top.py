@@ -141,10 +141,8 @@ async def finish(env, traffic, max_cycles):
     env.check(final=True)
 
 
-# Test profile: K = 64 with mixed lead and pilot patterns. The verification
-# threshold is 0, so every detection that passes the lead check is kept.
-BASE_PROFILE = burst.Profile(k=64, d=32, p=4, lead_len=24, lead_pat=0x00B5A6C3, pilot_pat=0x0006,
-                             gen0=0o23, gen1=0o35, f1=101, f2=42, iter_limit=6, verify_thr=0)
+# Test profile: the reset profile
+BASE_PROFILE = burst.DEFAULT_PROFILE
 
 
 def profile_with(**changes):
