@@ -36,13 +36,12 @@ ACQ_REFILL_GAP = 160.0
 
 FADE_EN = os.environ.get("FOL_FADE_EN", "1") == "1"
 
-# Eight times the real rate per channel; a channel still sees one sample every
-# 400 cycles, well above the front end's pipeline residency.
-FAST_FRAME = 400
-
-# A lone channel can take a sample every six slots (120 cycles), so a test of
-# one channel that is not about the sample rate runs it at 128 cycles a sample
+# A channel's token spends six slots (120 cycles) in the front end, so one
+# channel can take a sample every 120 cycles. Tests that are not about the
+# sample rate run a lone channel at 128 cycles a sample and several channels
+# at 200 (sixteen times the real rate), which keeps the intake FIFO nearly empty.
 ONE_CHANNEL_FRAME = 128
+FAST_FRAME = 200
 
 
 class Traffic:
@@ -177,7 +176,7 @@ async def interleaved_channels(dut):
 async def back_to_back(dut):
     """Three bursts on one channel with a short gap between them."""
     profile = profile_with()
-    env, cfg = await bring_up(dut, 13, {0: profile}, [9])
+    env, cfg = await bring_up(dut, 13, {0: profile}, [9], frame_cycles=ONE_CHANNEL_FRAME)
     traffic = Traffic(env, 13)
     traffic.add(9, profile, count=3, gap=(SHORT_GAP, SHORT_GAP + 1.0))
     traffic.start(cfg)
@@ -188,7 +187,7 @@ async def back_to_back(dut):
 async def other_outer_code(dut):
     """A profile with generators 25 and 37 (octal) and another interleaver."""
     profile = profile_with(gen0=0o25, gen1=0o37, f1=11, f2=84, iter_limit=8)
-    env, cfg = await bring_up(dut, 14, {3: profile}, [17], ch_profile={17: 3})
+    env, cfg = await bring_up(dut, 14, {3: profile}, [17], frame_cycles=ONE_CHANNEL_FRAME, ch_profile={17: 3})
     traffic = Traffic(env, 14)
     traffic.add(17, profile, count=2)
     traffic.start(cfg)
@@ -402,7 +401,7 @@ async def axi_backpressure(dut):
 async def zero_data_llrs(dut):
     """Signal blocked after the lead group must give CRC_FAIL, not OK."""
     profile = profile_with()
-    env, cfg = await bring_up(dut, 23, {0: profile}, [14])
+    env, cfg = await bring_up(dut, 23, {0: profile}, [14], frame_cycles=ONE_CHANNEL_FRAME)
     traffic = Traffic(env, 23)
     traffic.add(14, profile, blank_after_lead=True, require=records.STATUS_CRC_FAIL)
     traffic.add(14, profile)
@@ -414,7 +413,7 @@ async def zero_data_llrs(dut):
 async def spill_slverr(dut):
     """SLVERR on one spill write in mid-burst gives SPILL_ERROR, and the ring recovers."""
     profile = profile_with()
-    env, cfg = await bring_up(dut, 24, {0: profile}, [7])
+    env, cfg = await bring_up(dut, 24, {0: profile}, [7], frame_cycles=ONE_CHANNEL_FRAME)
     traffic = Traffic(env, 24)
     traffic.add(7, profile, status=records.STATUS_SPILL_ERROR, require=None)
     traffic.add(7, profile, count=2)
