@@ -141,8 +141,8 @@ and decoder, their batch versions and floating-point twins. The proofs are in
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +769 ps worst (fol_mf), both builds | `make synth` |
 | Standard-cell area | reported | 34,248 µm² default, 31,143 µm² lean, plus 12,083 µm² of RAM macros | `make synth` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 179,216 generic cells, passes | `make synth-lean` |
-| Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024, default build | at most 0.3 dB | −0.77 dB (fixed 3.87 dB, floating point 4.64 dB) | `make link-fixed` |
-| Same, lean build at K = 1,024, both builds at K = 64 | at most 0.3 dB | not measured, see known issues | `make link-fixed` |
+| Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
+| Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4 | at most 0.5 dB | not measured, see known issues | `make link-sync` |
 | Missed bursts near that Eb/N0, K = 1,024, default build | at most 1% | about 22% (14 of 72 at 4.50 dB, 50 of 216 at 4.75 dB), missed | `make link-sync` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 128 bursts a point | default build below lean build | 0.23, 0.26, 0.84 against 0.27, 0.34, 0.92 | `make link-fade` |
@@ -150,11 +150,13 @@ and decoder, their batch versions and floating-point twins. The proofs are in
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
 The link figures come from the bit-exact model. Eb/N0 counts the energy of
-the whole burst from the first preamble symbol per information bit. The
-default build comes out ahead of its floating-point reference. Its max* table
-brings it toward log-MAP, and on the same bursts the floating-point
-max-log-MAP decoder failed some whole bursts that the fixed-point decoder,
-with its extrinsic values limited to 6 bits, decoded.
+the whole burst from the first preamble symbol per information bit. At
+K = 1,024 both builds come out ahead of the floating-point reference. The
+default build's max* table brings it toward log-MAP, and the floating-point
+max-log-MAP decoder fails some whole bursts that the fixed-point decoders,
+with their extrinsic values limited to 6 bits, decode. Near BER 1e-4 the bit
+errors of a K = 1,024 point come from a few dozen failed bursts, so the
+crossing is only as sure as those counts.
 
 Timing is after synthesis only, with ideal clocks and no wires, so layout will
 lose margin. `make pnr` is not built yet.
@@ -176,23 +178,12 @@ lose margin. `make pnr` is not built yet.
   K = 64), and a K = 1,024 burst now and then slips a carrier cycle near
   Es/N0 = 1 dB. Fade compensation costs in AWGN (5.0% raw errors against
   3.9% for the lean build at 3 dB).
-- The fixed-point loss is measured only for the default build at K = 1,024.
-  The lean build at K = 1,024 (still 1.3e-4 at 3.96 dB) and both builds at
-  K = 64 (float reference 7.26 dB, fixed still 1.8e-4 and 1.3e-4 at
-  7.27 dB) were stopped before they bracketed BER 1e-4. A full `make link`
-  needs about 1.5 hours on 8 free cores.
 - In Clarke fading at fd·T 0.001 the margin of the default build is small. A
   separate model run of 352 bursts gave both builds the same burst error
   rate there.
 - `make load` fails on one burst of 256 that acquisition misses, the same
   burst the model misses. The reduced load test in `make test` is a strict
   expected failure for the same reason (`dv/tests/load`).
-- The reset values of the profile's lead pattern, pilot pattern and
-  verification threshold are 0. With them noise makes jobs and real bursts
-  fail verification, so the tests, the load test and the link runs program
-  the lead pattern 0x00B5A6C3, the pilot pattern 0x6 and a threshold of
-  0x8000. The unit test `acq_preamble_like_noise` keeps the threshold 64 and
-  noise shift 6 it was drawn for.
 - `make test` takes about 31 minutes on 8 cores, against the ten minutes
   aimed at, because the top-level tests simulate whole bursts through cocotb.
   `ring_wrap`, which wraps a 4 KB ring more than twice on one channel, takes
@@ -207,9 +198,8 @@ lose margin. `make pnr` is not built yet.
   (`dv/tests/spill`) but not at the top level, where it needs 64 queued
   jobs. The ring's units in use are not visible in a register, so the
   top-level tests check the ring write positions only.
-- The specification leaves open when the AXI manager's valid signals drop in
-  reset, and the commit that falls on the detection cycle cannot be placed
-  from the ports, so the test places it clearly before and after.
+- A profile commit that falls on the detection cycle cannot be placed from
+  the ports, so the test places it clearly before and after.
 - The two profile copies (2,112 bits), the acquisition reference (512 bits)
   and the channel profile selects (384 bits) are registers in fol_regs, not
   RAM behind the wrappers, because four front-end units read a profile in
