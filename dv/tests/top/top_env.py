@@ -886,8 +886,10 @@ class Env:
 
 
 # Verilator options of the port-only builds. The runner of cocotb makes every
-# signal public, and the later --no-public-flat-rw takes that back.
-PORTS_ONLY_ARGS = ["--no-public-flat-rw", str(runner.ROOT / "dv" / "tb" / "fol_tb_top.vlt")]
+# signal public, and the later --no-public-flat-rw takes that back. The
+# generated C++ is compiled with -O2 instead of the -Os of Verilator, which
+# simulates about 1.5 times faster for a build of about the same time.
+PORTS_ONLY_ARGS = ["--no-public-flat-rw", str(runner.ROOT / "dv" / "tb" / "fol_tb_top.vlt"), "-CFLAGS", "-O2"]
 
 
 def run_top(test_module, testcase, lean=False, ports_only=False):
