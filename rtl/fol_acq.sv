@@ -53,8 +53,9 @@ module fol_acq
 
   // Stage 1: quantized sample, history and candidate bookkeeping
   logic run_r;
-  logic full_r;
+  logic search_r;
   logic warm_r;
+  logic [3:0] warm_shift_r;
   logic noise_run_r;
   logic cand_live_r;
   logic commit_r;
@@ -114,6 +115,12 @@ module fol_acq
   logic [LX_W-1:0] lx_new;
   logic [ACQ_FILL_W-1:0] fill_new;
   logic full_new;
+  logic search_new;
+  logic [ACQ_FILL_W-1:0] warm_count;
+  logic [3:0] warm_log;
+  logic [ACQ_LOUD_W-1:0] loud;
+  logic signed [ACQ_LEAD_ENERGY_W+3:0] lead_corr_wide;
+  logic signed [ACQ_LEAD_ENERGY_W+3:0] lead_score;
   logic [ACQ_AGE_W-1:0] age_new;
   logic lead_term;
   logic [LEAD_AGE_W-1:0] lead_index;
@@ -187,6 +194,26 @@ module fol_acq
   assign fill_new = (view_in.fill >= ACQ_FILL_W'(ACQ_FILL_MAX)) ? ACQ_FILL_W'(ACQ_FILL_MAX)
                   : view_in.fill + 1'b1;
   assign full_new = fill_new >= ACQ_FILL_W'(ACQ_HIST);
+  assign search_new = full_new || (view_in.warm && (fill_new >= ACQ_FILL_W'(ACQ_PART_MIN)));
+
+  // Average the first metrics after a reset as a running mean
+  assign warm_count = fill_new - ACQ_FILL_W'(ACQ_HIST - 1);
+  always_comb begin
+    warm_log = '0;
+    for (int b = 1; b < ACQ_FILL_W; b++) begin
+      if (warm_count[b]) begin
+        warm_log = 4'(b);
+      end
+    end
+  end
+
+  // Count the loud history entries
+  always_comb begin
+    loud = '0;
+    for (int j = 0; j < ACQ_HIST; j++) begin
+      loud = loud + ACQ_LOUD_W'(view_in.hist[j].i_big | view_in.hist[j].q_big);
+    end
+  end
 
   // Select the profile a detection would capture
   assign prof_sel = i_cfg.ch_profile[in_r.ch];
@@ -215,10 +242,14 @@ module fol_acq
                          : view_in.lead_energy + ACQ_LEAD_ENERGY_W'(lead_square);
 
   // Decide a candidate that has reached the commit age
-  assign decide = in_run && full_new && view_in.cand_valid && (age_new >= commit_age);
-  assign pass = ((ACQ_LEAD_ENERGY_W + 4)'(lead_corr_new) <<< 2) + $signed(
+  assign decide = in_run && search_new && view_in.cand_valid && (age_new >= commit_age);
+
+  // Require a positive lead sum in a strong signal
+  assign lead_corr_wide = (ACQ_LEAD_ENERGY_W + 4)'(lead_corr_new);
+  assign lead_score = (lead_corr_wide <<< 2) + (lead_corr_wide <<< 1) + $signed(
       (ACQ_LEAD_ENERGY_W + 4)'(lead_energy_new)
-  ) >= 0;
+  );
+  assign pass = (loud >= ACQ_LOUD_W'(ACQ_LOUD_MIN)) ? !lead_corr_new[ACQ_LEAD_CORR_W-1] : lead_score >= 0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,8 +266,9 @@ module fol_acq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= 1'b0;
-      full_r <= 1'b0;
+      search_r <= 1'b0;
       warm_r <= 1'b0;
+      warm_shift_r <= '0;
       noise_run_r <= 1'b0;
       cand_live_r <= 1'b0;
       commit_r <= 1'b0;
@@ -251,8 +283,9 @@ module fol_acq
       prof_copy_r <= 1'b0;
     end else if (cyc_r == '0) begin
       run_r <= in_run;
-      full_r <= full_new;
+      search_r <= search_new;
       warm_r <= view_in.warm || (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX));
+      warm_shift_r <= (i_cfg.noise_shift > warm_log) ? warm_log : i_cfg.noise_shift;
       noise_run_r <= full_new && !view_in.cand_valid
                   && (!view_in.warm || (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX)));
       cand_live_r <= view_in.cand_valid && !decide;
@@ -301,6 +334,10 @@ module fol_acq
       r_im = LANE_W'($signed(i_cfg.acq_ref[k][1]));
       q_re = LANE_W'(code_value(code.i_sign, code.i_big));
       q_im = LANE_W'(code_value(code.q_sign, code.q_big));
+      if (ACQ_FILL_W'(ACQ_HIST - 1 - k) >= view_r.fill) begin
+        q_re = '0;
+        q_im = '0;
+      end
       lane_re = lane_re + ACQ_CORR_W'(r_re * q_re + r_im * q_im);
       lane_im = lane_im + ACQ_CORR_W'(r_re * q_im - r_im * q_re);
     end
@@ -414,11 +451,10 @@ module fol_acq
     end
   end
 
-  assign noise_k = warm_r ? i_cfg.noise_shift
-                 : (i_cfg.noise_shift > 4'(ACQ_WARM_SHIFT)) ? 4'(ACQ_WARM_SHIFT) : i_cfg.noise_shift;
+  assign noise_k = warm_r ? i_cfg.noise_shift : warm_shift_r;
   assign noise_delta = $signed({3'b000, metric_r, 8'd0}) - $signed({2'b00, nx_r});
   assign nx_new = NX_W'($signed({2'b00, nx_r}) + (noise_delta >>> noise_k));
-  assign capture = full_r && !commit_r && cross_r && (!cand_live_r || (metric_r > view_r.cand_metric));
+  assign capture = search_r && !commit_r && cross_r && (!cand_live_r || (metric_r > view_r.cand_metric));
 
   always_comb begin
     view_next = view_r;
@@ -426,7 +462,7 @@ module fol_acq
     view_next.warm = warm_r;
     view_next.reserved = 1'b0;
     view_next.level_frac = lx_new_r[ACQ_LEVEL_FRAC_W-1:0];
-    if (full_r) begin
+    if (search_r) begin
       view_next.prev_metric = metric_r;
       if (noise_run_r) begin
         view_next.noise_frac = nx_new[ACQ_NOISE_FRAC_W-1:0];

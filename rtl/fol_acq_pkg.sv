@@ -19,11 +19,13 @@ package fol_acq_pkg;
   localparam int ACQ_LEAD_ENERGY_W = 9;
   localparam int ACQ_MAG_MAX = 2047;
   localparam int ACQ_LEVEL_SHIFT = 5;
-  localparam int ACQ_WARM_SHIFT = 3;
   localparam int ACQ_LEAD_MIN = 8;
   localparam int ACQ_LEAD_TOP = 32;
   localparam int ACQ_LEAD_TAIL = 7;
   localparam int ACQ_FIRST_LEAD_AGE = 5;
+  localparam int ACQ_PART_MIN = 32;
+  localparam int ACQ_LOUD_W = 7;
+  localparam int ACQ_LOUD_MIN = 52;
   localparam int ANGLE_W = 16;
 
   // 2-bit I and Q codes: sign over magnitude

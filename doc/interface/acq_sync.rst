@@ -229,15 +229,20 @@ x < 0. The level then follows the mean magnitude. With
 **2. History.** hist[j] takes hist[j − 1] for j = 63 down to 1, and hist[0]
 takes the new code. ``fill' = min(fill + 1, 128)``, and warm becomes 1 when
 fill' = 128 (warm' below is its value after this step). The history is full
-when fill' is 64 or more. While it is not full, steps 3 to 6 are skipped,
-prev_metric is set to 0 and the noise estimate is not updated.
+when fill' is 64 or more. Steps 3 to 6 run when the history is full, and
+also from fill' = 32 on when warm was 1 as read (after a clean start, see
+below). Otherwise they are skipped, prev_metric is set to 0 and the noise
+estimate is not updated. Before this step, the number of loud entries of the
+history as read is counted for step 4: an entry is loud when its I or its Q
+magnitude bit is 1.
 
 **3. Correlation.** With q(j) the value of hist[j] and r(k) = acq_ref[k]
 (complex, real part ``[k][0]``), segment s = 0 to 3 gives
 
 ``C_s = sum over k = 16s .. 16s+15 of conj(r(k))·q(63 − k)``,
 
-so reference sample 63 meets the newest sample. The real and imaginary parts
+so reference sample 63 meets the newest sample. Entries not yet filled
+(q(j) with j >= fill') count as 0, which matters only for fill' below 64. The real and imaginary parts
 of C_s fit in 11 bits. From them:
 
 - ``D = sum over s = 0..2 of C_(s+1)·conj(C_s)``, kept in full precision;
@@ -263,8 +268,9 @@ becomes ``a = cand_age + 1``. Then:
   o = q(2), ``lead_corr += α·(n_im·o_re − n_re·o_im)`` and
   ``lead_energy += n_re² + n_im²``;
 - if a >= A, where ``A = 2·(clamp(lead_len, 8, 32) − 7)``, the candidate is
-  decided. It passes when ``4·lead_corr + lead_energy >= 0``.
-  A passing candidate is committed (see Detection), and steps 5 and 6 are not
+  decided. When 52 or more of the 64 history entries were loud, it passes
+  when ``lead_corr >= 0``, and otherwise when
+  ``6·lead_corr + lead_energy >= 0``. A passing candidate is committed (see Detection), and steps 5 and 6 are not
   run. A failing candidate is dropped (cand_valid = 0) and the sample goes on
   to step 5 as if no candidate had been held.
 
@@ -281,8 +287,8 @@ candidate fields keep the values read.
 
 **6. Noise estimate and previous metric.** When no candidate was held as read,
 and either warm was 0 as read or fill' = 128, the noise estimate is updated
-with the shift ``k = min(noise_shift, 3)`` while warm' is 0 and
-``k = noise_shift`` once it is 1:
+with the shift ``k = min(noise_shift, floor(log2(fill' − 63)))`` while
+warm' is 0 and ``k = noise_shift`` once it is 1:
 
 ``Nx' = Nx + ((256·M − Nx) >> k)``, ``noise = Nx' >> 8``,
 ``noise_frac = Nx' mod 256``.
@@ -293,12 +299,24 @@ The level estimate and the noise estimate of the common part change only in
 search mode. They keep their values through a burst and are where the next
 search starts from, while the fraction bits, the history and the fill count
 start again from 0 and warm starts at 1. The channel can therefore detect
-again as soon as the history is full, 64 samples after fol_mf returns it to
-search. A burst that starts one minimum guard (8 symbols) after the previous
-burst or after a failed verification is detected. The noise estimate is left
+again 32 samples after fol_mf returns it to search, on a history that is
+partly 0. A burst that starts one minimum guard (8 symbols) after the
+previous burst or after a failed verification is detected, and so is a
+strong burst whose preamble began up to about 28 samples before a failed
+verification returned the channel to search. The noise estimate is left
 alone until fill' = 128 after such a clean start, since the history may
-already hold the next preamble before then. After a channel reset, warm is 0
-and detection waits for fill' = 128.
+already hold the next preamble before then. After a channel reset, warm is 0,
+the warm-up shift makes the estimate the running mean of the metrics so far,
+and detection waits for fill' = 128 on a full history.
+
+The lead check tightens in a strong signal because a constant envelope well
+above the noise leaves almost no entry with both magnitude bits 0, while
+noise leaves about one in three. A correlation sidelobe of a strong preamble,
+a false alarm in the data of a missed burst, or a noise candidate whose hold
+overlaps the start of a strong burst then needs a positive lead sum, which
+a true lead gives with a wide margin. Near the noise floor fewer than 52
+entries are loud and the check stays loose, so that weak bursts are not
+dropped.
 
 Detection
 ~~~~~~~~~
@@ -434,7 +452,7 @@ another lead (a burst of another profile, for example). Only a candidate
 that passes the lead check switches the channel to the track view. If it
 was still a false alarm, fol_mf rejects it after the lead group and its
 four-symbol filter delay, about 24 samples later, and the search restarts
-clean and detects again once it has 64 samples of history. The lead check needs the first
+clean and detects again once it has 32 samples of history. The lead check needs the first
 LEAD_LEN − 9 lead symbols, which is why LEAD_LEN must be at least 24.
 
 Choose ``acq_thr`` for the false-alarm rate you can afford. The reset
@@ -445,7 +463,10 @@ the estimate above the peak. The noise estimate is scaled to the reference,
 so reset the channels after you load a new ``ACQ_REF``.
 
 The figures below were measured on the reference model with the reset
-settings. Each burst used the K = 64 profile with ``LEAD_LEN`` = 24 and
+settings, before the lead check tightened in a strong signal, the lax pass
+rule moved from 4·lead_corr to 6·lead_corr, the warm-up became a running
+mean and detection started on a partly filled history. They have not been
+measured again with the present rules. Each burst used the K = 64 profile with ``LEAD_LEN`` = 24 and
 ``VERIFY_THR`` = 8,192, without fade compensation, and followed 300 to 600
 samples of noise from a reset record. Carrier offsets were uniform within the
 acquisition range, phase and timing uniform. There were 1,000 bursts at an
@@ -471,8 +492,13 @@ by the lead check, and noise detections committed shortly before the burst,
 which then blocked it.
 
 The lead check is differential on 2-bit samples, so at low SNR it is weak.
-Its pass rule only rejects leads that correlate clearly negatively with the
-pattern, so that it does not lose real bursts at an Es/N0 near 0 dB. Most of
+Near the noise floor its pass rule only rejects leads that correlate clearly
+negatively with the pattern, so that it does not lose real bursts at an
+Es/N0 near 0 dB. On the reduced load case (K = 64, two bursts a channel at
+the minimum guard, 256 noise samples ahead of the first) the present rules
+missed none of 768 bursts at an Es/N0 of 14 dB, where the earlier rules
+missed 13, and 293 of 1,280 bursts at 1 dB, where the earlier rules missed
+295. Most of
 the protection against noise then comes from the threshold, and the
 differential term of the metric is there to lower the false-alarm rate at a
 given detection rate. The lead check sees α, not p, so a lead pattern and

@@ -101,6 +101,11 @@ LOOP_NARROW = (128, 256)
 ACQ_THR_RESET = 72
 NOISE_SHIFT_RESET = 8
 
+# Search after a clean start from this many samples, and tighten the lead
+# check when this many history entries are loud
+ACQ_PART_MIN = 32
+ACQ_LOUD_MIN = 52
+
 
 def default_acq_ref(preamble=tx.DEFAULT_PREAMBLE):
     return gmsk.acq_reference(tx.pattern_signs(preamble, tx.PREAMBLE_LEN))
@@ -309,18 +314,36 @@ def hist_entries(hist_word):
     return [(hist_word >> (4 * j)) & 0xF for j in range(64)]
 
 
-def acq_correlate(entries, acq_ref):
-    """Segment correlations C_0 .. C_3 as (re, im) pairs."""
+def acq_correlate(entries, acq_ref, fill=64):
+    """Segment correlations C_0 .. C_3 as (re, im) pairs, entries fill and older counting as 0."""
     segments = []
     for s in range(4):
         c_re = c_im = 0
         for k in range(16 * s, 16 * s + 16):
+            if 63 - k >= fill:
+                continue
             r_re, r_im = acq_ref[k]
             q_re, q_im = hist_value(entries[63 - k])
             c_re += r_re * q_re + r_im * q_im
             c_im += r_re * q_im - r_im * q_re
         segments.append((c_re, c_im))
     return segments
+
+
+def loud_count(hist_word):
+    """History entries with the I or the Q magnitude bit set."""
+    return sum(1 for code in hist_entries(hist_word) if code & 0b0101)
+
+
+def lead_check_pass(lead_corr, lead_energy, loud):
+    if loud >= ACQ_LOUD_MIN:
+        return lead_corr >= 0
+    return 6 * lead_corr + lead_energy >= 0
+
+
+def warm_up_shift(noise_shift, fill):
+    """Noise averaging shift while warm' is 0, a running mean over the fill' - 63 metrics so far."""
+    return min(noise_shift, (fill - 63).bit_length() - 1)
 
 
 def magnitude_estimate(re, im):
@@ -399,6 +422,7 @@ def acq_step(tok, cfg):
     sv["level_frac"] = lx % 32
 
     # Shift the history
+    loud = loud_count(sv["hist"])
     hist = ((sv["hist"] << 4) | code) & ((1 << 256) - 1)
     sv["hist"] = hist
     fill = min(sv["fill"] + 1, 128)
@@ -406,14 +430,14 @@ def acq_step(tok, cfg):
     warm_as_read = sv["warm"] == 1
     warm = warm_as_read or fill == 128
     sv["warm"] = int(warm)
-    if fill < 64:
+    if fill < (ACQ_PART_MIN if warm_as_read else 64):
         sv["prev_metric"] = 0
         tok = replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)
         return tok
 
     # Correlate against the reference
     entries = hist_entries(hist)
-    segments = acq_correlate(entries, cfg.acq_ref)
+    segments = acq_correlate(entries, cfg.acq_ref, fill)
     d_re = sum(segments[s + 1][0] * segments[s][0] + segments[s + 1][1] * segments[s][1] for s in range(3))
     d_im = sum(segments[s + 1][1] * segments[s][0] - segments[s + 1][0] * segments[s][1] for s in range(3))
     energy = sum(re * re + im * im for re, im in segments)
@@ -441,7 +465,8 @@ def acq_step(tok, cfg):
             sv["lead_energy"] += n_re * n_re + n_im * n_im
         a_commit = 2 * (clamp(profile.lead_len, 8, 32) - 7)
         if age >= a_commit:
-            if 4 * sv["lead_corr"] + sv["lead_energy"] >= 0:
+            extra["loud"] = loud
+            if lead_check_pass(sv["lead_corr"], sv["lead_energy"], loud):
                 return _commit(tok, cfg, common, sv, extra)
 
             # Drop the candidate, leaving its other fields as read
@@ -462,7 +487,7 @@ def acq_step(tok, cfg):
     # a burst, wait for fill' = 128, since the history may hold the next
     # preamble before then.
     if not held_as_read and (fill == 128 or not warm_as_read):
-        shift = cfg.noise_shift if warm else min(cfg.noise_shift, 3)
+        shift = cfg.noise_shift if warm else warm_up_shift(cfg.noise_shift, fill)
         nx = nx + ((256 * metric - nx) >> shift)
         common["noise"] = nx >> 8
         sv["noise_frac"] = nx % 256

@@ -252,6 +252,56 @@ async def acq_parabola_edges(dut):
         assert delta == want and decode_timing(st) == want, f"case {index}: fraction {delta}, expected {want}"
 
 
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def acq_lead_check_loudness(dut):
+    """A loud history asks for a positive lead sum, a quieter one for 6 times the sum plus the energy."""
+    cfg = fe_unit.unit_config(acq_thr=65535)
+    drv = fe_unit.SlotDriver(dut, cfg)
+    await drv.start()
+    commit_age = 2 * (cfg.prof[0][0].lead_len - 7)
+
+    # Loud entries, lead sum, lead energy and whether the candidate commits
+    cases = [(64, -1, 120, False), (52, -1, 120, False), (51, -1, 120, True), (52, 0, 120, True),
+             (0, -20, 120, True), (0, -21, 120, False), (51, -30, 180, True), (51, -31, 180, False)]
+    for index, (loud, lead_corr, lead_energy, commits) in enumerate(cases):
+        hist = sum((0b0100 if j % 2 else 0b0001) << (4 * j) for j in range(loud))
+        view = fe.SEARCH_VIEW.pack({
+            "hist": hist, "fill": 128, "warm": 1, "cand_valid": 1, "cand_age": commit_age - 1,
+            "cand_metric": 3000, "cand_minus": 900, "cand_plus": 1000, "lead_corr": lead_corr,
+            "lead_energy": lead_energy,
+        })
+        rec = fe.make_rec({"level": 200, "noise": 300}, view)
+        detect_at, _, want, _ = await feed(drv, cfg, [(40, -40)], ch=40 + index, rec=rec, label=f"case {index}")
+        dut._log.info("loud %d, lead sum %d of %d: detection %s", loud, lead_corr, lead_energy, detect_at)
+        assert (detect_at == 0) == commits, f"case {index}: commit {detect_at == 0}, expected {commits}"
+        assert bool(want.extra.get("dropped")) != commits
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def acq_clean_start_in_preamble(dut):
+    """A clean start 24 samples into a preamble detects it on the partly filled history."""
+    cfg = fe_unit.unit_config(acq_thr=72, noise_shift=8)
+    cfg.prof = [[tx.with_profile(p, lead_pat=0x00B5A6C3) for p in pair] for pair in cfg.prof]
+    drv = fe_unit.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(17)
+    delay, lost = 420.0, 24
+    signal, _ = fe_unit.burst_samples(rng, cfg, 700, delay, 0.006, 1.1, esn0_db=14.0)
+    samples = fe_unit.quantize(signal, LEVEL)
+
+    # Settle the level and noise on the lead-in, then restart as fol_mf leaves a failed verification
+    _, rec, _, _ = await feed(drv, cfg, samples[:330], ch=60, stop_on_detect=False, label="lead-in")
+    rec = fe.make_rec(fe.rec_common(rec), 1 << 415)
+    start = int(delay) + lost
+    detect_at, _, _, events = await feed(drv, cfg, samples[start:], ch=60, rec=rec, label="restart")
+    commit_age = 2 * (cfg.prof[0][0].lead_len - 7)
+    assert detect_at is not None, "no detection after the clean start"
+    peak = start + detect_at - commit_age
+    dut._log.info("clean start %d samples into the preamble: events %s, peak at %d, expected near %.1f",
+                  lost, events, peak, delay + 63)
+    assert abs(peak - (delay + 63)) <= 1.0, f"peak at {peak}"
+
+
 def test_acq():
     rtl = runner.ROOT / "rtl"
     runner.run(

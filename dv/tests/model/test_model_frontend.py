@@ -395,3 +395,109 @@ def test_parabola_without_vertex_clamps(minus, metric, plus, delta):
     assert info["delta"] == delta
     assert st["sym_next"] == (delta < 0)
     assert st["pos"] == 16384 * (delta if delta >= 0 else 32 + delta)
+
+
+def held_candidate_record(hist, lead_corr, lead_energy):
+    """Search record with a candidate one sample before its commit age."""
+    commit_age = 2 * (LEAD_PROFILE.lead_len - 7)
+    view = frontend.SEARCH_VIEW.pack({
+        "hist": hist, "fill": 128, "warm": 1, "cand_valid": 1, "cand_age": commit_age - 1,
+        "cand_metric": 3000, "cand_minus": 900, "cand_plus": 1000, "lead_corr": lead_corr,
+        "lead_energy": lead_energy,
+    })
+    return frontend.make_rec({"level": 200, "noise": 300}, view)
+
+
+@pytest.mark.parametrize("loud, lead_corr, lead_energy, commits", [
+    (64, -1, 120, False),
+    (52, -1, 120, False),
+    (51, -1, 120, True),
+    (64, 0, 120, True),
+    (0, -20, 120, True),
+    (0, -21, 120, False),
+    (51, -30, 180, True),
+    (51, -31, 180, False),
+])
+def test_lead_check_tightens_in_a_loud_history(loud, lead_corr, lead_energy, commits):
+    cfg = make_config(acq_thr=65535)
+
+    # Make the newest entries loud (I magnitude bit set) and the rest quiet
+    hist = sum(0b0100 << (4 * j) for j in range(loud))
+    tok = frontend.sample_token(6, 40, -40, held_candidate_record(hist, lead_corr, lead_energy))
+    out = frontend.acq_step(tok, cfg)
+    print(f"loud {loud}, lead sum {lead_corr} of {lead_energy}: detect {out.detect}, "
+          f"dropped {out.extra.get('dropped', False)}")
+    assert out.extra["loud"] == loud
+    assert out.detect == commits and bool(out.extra.get("dropped")) != commits
+
+
+def test_partial_window_counts_missing_entries_as_zero():
+    rng = np.random.default_rng(52)
+    cfg = frontend.Config()
+    entries = [int(v) for v in rng.integers(0, 16, 64)]
+    for fill in (32, 40, 63, 64, 128):
+        kept = [e if j < fill else None for j, e in enumerate(entries)]
+        want = []
+        for s in range(4):
+            c_re = c_im = 0
+            for k in range(16 * s, 16 * s + 16):
+                if kept[63 - k] is None:
+                    continue
+                r_re, r_im = cfg.acq_ref[k]
+                q_re, q_im = frontend.hist_value(kept[63 - k])
+                c_re += r_re * q_re + r_im * q_im
+                c_im += r_re * q_im - r_im * q_re
+            want.append((c_re, c_im))
+        assert frontend.acq_correlate(entries, cfg.acq_ref, fill) == want, fill
+
+
+def test_warm_up_estimate_is_a_running_mean():
+    rng = np.random.default_rng(53)
+    cfg = make_config(noise_shift=8)
+    i_val, q_val = burst.quantize_iq(channel.awgn(np.zeros(130, dtype=complex), 10, rng), 512)
+    record, metrics, estimates = 0, [], []
+    for n in range(130):
+        out = frontend.acq_step(frontend.sample_token(1, int(i_val[n]), int(q_val[n]), record), cfg)
+        record = out.rec
+        if "metric" in out.extra:
+            metrics.append(out.extra["metric"])
+            sv = frontend.SEARCH_VIEW.unpack(frontend.rec_view(record))
+            estimates.append(frontend.rec_common(record)["noise"] * 256 + sv["noise_frac"])
+
+    # Recompute the estimate with a shift of floor(log2(n)) for the n-th metric
+    nx = 0
+    for n, metric in enumerate(metrics[:64], start=1):
+        nx = nx + ((256 * metric - nx) >> min(8, n.bit_length() - 1))
+        assert estimates[n - 1] == nx, n
+    print(f"first metric {metrics[0]}, estimate after 64 metrics {estimates[63] / 256:.1f}, "
+          f"mean {np.mean(metrics[:64]):.1f}")
+    assert estimates[0] == 256 * metrics[0]
+    assert abs(estimates[63] / 256 - np.mean(metrics[:64])) < 0.25 * np.mean(metrics[:64])
+
+
+@pytest.mark.parametrize("lost", [0, 12, 24])
+def test_clean_start_in_a_preamble_still_detects(lost):
+    # A clean start (failed verification) lost the first samples of a preamble
+    rng = np.random.default_rng(54 + lost)
+    profile = burst.with_profile(LEAD_PROFILE, lead_pat=0x00B5A6C3)
+    cfg = make_config(profile, acq_thr=72, noise_shift=8)
+    b = burst.random_burst(rng, profile)
+    delay = 500.0
+    samples, _ = channel.receive(b, int(delay) + 300, channel.Impairments(delay=delay, esn0_db=14), rng)
+    i_val, q_val = burst.quantize_iq(samples, 512)
+
+    # Settle the level and noise on the lead-in, then restart the view as fol_mf leaves it
+    record = 0
+    for n in range(400):
+        record = frontend.acq_step(frontend.sample_token(0, int(i_val[n]), int(q_val[n]), record), cfg).rec
+    record = frontend.make_rec(frontend.rec_common(record), 1 << 415)
+    commit_age = 2 * (profile.lead_len - 7)
+    detect_at = None
+    for n in range(int(delay) + lost, len(i_val)):
+        out = frontend.acq_step(frontend.sample_token(0, int(i_val[n]), int(q_val[n]), record), cfg)
+        record = out.rec
+        if out.detect:
+            detect_at = n
+            break
+    print(f"{lost} preamble samples lost: detection at {detect_at}, peak expected at {delay + 63}")
+    assert detect_at is not None and abs(detect_at - commit_age - (delay + 63)) <= 1
