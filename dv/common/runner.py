@@ -54,6 +54,14 @@ def _redirect(source):
     return path
 
 
+# Verilator options of the port-only builds of fol_tb_top. The runner of
+# cocotb makes every signal public, and the later --no-public-flat-rw takes
+# that back. The generated C++ is compiled with -O2 instead of the -Os of
+# Verilator, which simulates about 1.5 times faster for a build of about the
+# same time.
+PORTS_ONLY_ARGS = ["--no-public-flat-rw", str(ROOT / "dv" / "tb" / "fol_tb_top.vlt"), "-CFLAGS", "-O2"]
+
+
 def run(
     toplevel,
     sources,

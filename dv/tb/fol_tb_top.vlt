@@ -5,3 +5,6 @@
 // signal public, Verilator evaluates most of the design's logic on each call
 // from cocotb, which makes the simulation about six times slower.
 public_flat_rw -module "fol_tb_top" -var "*"
+
+// The channel reset strobes, which the register tests check per channel
+public_flat_rw -module "fol_top" -var "ch_reset"

@@ -377,16 +377,17 @@ def _run(build, lean=False, env=None, testcase=None):
         parameters={"FADE_EN": 0, "MAXSTAR_EN": 0} if lean else {},
         testcase=testcase,
         extra_env=env,
+        extra_args=runner.PORTS_ONLY_ARGS,
     )
 
 
 def test_regs_top():
-    _run("top/full")
+    _run("top/full_ports")
 
 
 def test_regs_top_lean():
-    _run("top/lean", lean=True, testcase="regs_header_reset_values")
+    _run("top/lean_ports", lean=True, testcase="regs_header_reset_values")
 
 
 def test_regs_top_commit():
-    _run("top/full", env={"FOL_REGS_COMMIT": "1"}, testcase="regs_commit_real_checker")
+    _run("top/full_ports", env={"FOL_REGS_COMMIT": "1"}, testcase="regs_commit_real_checker")

@@ -10,7 +10,7 @@ import pytest
 from cocotb.triggers import Timer
 
 import fe_checks
-from common import runner
+import top_env
 from fe_checks import ChannelPlan, Part, SpillMonitor
 from model import burst, frontend, records
 from top_env import Env, Job, cycles_ns, now_cycles
@@ -393,24 +393,11 @@ FULL_TESTS = ["one_channel_clean", "interleaved_awgn", "false_alarm", "minimum_g
 LEAN_TESTS = ["one_channel_clean", "false_alarm", "minimum_guard", "same_symbol"]
 
 
-def _run(build_name, testcase, file_list, parameters, features):
-    runner.run(
-        toplevel="fol_tb_top",
-        sources=runner.rtl_files(file_list) + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
-        test_module="test_frontend",
-        test_dir=Path(__file__).parent,
-        build_name=build_name,
-        parameters=parameters,
-        testcase=testcase,
-        extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
-    )
-
-
 @pytest.mark.parametrize("testcase", FULL_TESTS)
 def test_frontend(testcase):
-    _run("top/full", testcase, "fol.f", {}, 1)
+    top_env.run_top("test_frontend", testcase)
 
 
 @pytest.mark.parametrize("testcase", LEAN_TESTS)
 def test_frontend_lean(testcase):
-    _run("top/lean", testcase, "fol_lean.f", {"FADE_EN": 0, "MAXSTAR_EN": 0}, 0)
+    top_env.run_top("test_frontend", testcase, lean=True)

@@ -885,14 +885,10 @@ class Env:
 # Pytest runs of the top-level testbench
 
 
-# Verilator options of the port-only builds. The runner of cocotb makes every
-# signal public, and the later --no-public-flat-rw takes that back. The
-# generated C++ is compiled with -O2 instead of the -Os of Verilator, which
-# simulates about 1.5 times faster for a build of about the same time.
-PORTS_ONLY_ARGS = ["--no-public-flat-rw", str(runner.ROOT / "dv" / "tb" / "fol_tb_top.vlt"), "-CFLAGS", "-O2"]
+PORTS_ONLY_ARGS = runner.PORTS_ONLY_ARGS
 
 
-def run_top(test_module, testcase, lean=False, ports_only=False):
+def run_top(test_module, testcase, lean=False, ports_only=True):
     """Build fol_tb_top in the full or the lean build and run one cocotb test of test_module.
 
     With ports_only only the harness ports are visible to the test, which
@@ -913,7 +909,7 @@ def run_top(test_module, testcase, lean=False, ports_only=False):
     )
 
 
-def top_entries(test_module, testcases, lean_testcases=None, ports_only=False):
+def top_entries(test_module, testcases, lean_testcases=None, ports_only=True):
     """Pytest functions that run testcases in the full build and lean_testcases (the same by default) in the lean one."""
     import pytest
 
