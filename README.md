@@ -135,8 +135,8 @@ and decoder, their batch versions and floating-point twins. The proofs are in
 | Engine cycles per information bit per iteration, worst accepted burst (K = 80, D = 8, P = 1) | at most 12 | 11.81 | `make test` (`dv/tests/siso`) |
 | Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.67 and 11.61 | `make test` (`dv/tests/siso`) |
 | Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.03 and 9.58 | `make test` (`dv/tests/siso`) |
-| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | 255 of 256 bursts decoded bit-exact, 1 missed by acquisition (the model misses it too), no drop in the stream, rings, pending slots or queue. Engine busy 48.8 %, deepest backlog 125 jobs, worst burst end to completion 23.4 ms | `make load` |
-| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop | `make load-mixed` |
+| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue and no missed detection. Engine busy 48.8 %, 9.58 cycles per bit and iteration, deepest backlog 126 jobs (64 in the queue, the rest in pending slots), worst burst end to completion 23.6 ms | `make load` |
+| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop in each of the two cases | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 157,888 (180,112 after rounding to macro shapes) | `make ram-report` |
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +769 ps worst (fol_mf), both builds | `make synth` |
 | Standard-cell area | reported | 34,248 µm² default, 31,143 µm² lean, plus 12,083 µm² of RAM macros | `make synth` |
@@ -181,9 +181,6 @@ lose margin. `make pnr` is not built yet.
 - In Clarke fading at fd·T 0.001 the margin of the default build is small. A
   separate model run of 352 bursts gave both builds the same burst error
   rate there.
-- `make load` fails on one burst of 256 that acquisition misses, the same
-  burst the model misses. The reduced load test in `make test` is a strict
-  expected failure for the same reason (`dv/tests/load`).
 - `make test` takes about 31 minutes on 8 cores, against the ten minutes
   aimed at, because the top-level tests simulate whole bursts through cocotb.
   `ring_wrap`, which wraps a 4 KB ring more than twice on one channel, takes
