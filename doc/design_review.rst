@@ -7,7 +7,7 @@ only faults they could show. A second reading of the plan later added the
 cases marked S1 to S6. Later changes of the architecture were reviewed the
 same way before their RTL was written, and their rows carry the letter of the
 change: J for the job entry, E for the engine schedule and its forward
-memory, T for tracking, fade and LLR scaling, and A for acquisition. Each row
+memory, T for tracking, fade and LLR scaling, and A and AL for acquisition. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -383,3 +383,65 @@ listed in the README's known issues.
      - The figures in the specification come from lead-ins of 300 to 600
        samples after the warm-up.
      - measured on the model
+   * - AL1
+     - A capture on a partly filled history can be a sidelobe of a preamble
+       that starts after the clean start, and it is decided before that
+       preamble peaks (a burst one minimum guard after a failed
+       verification).
+     - high
+     - No change. With the real preamble and reference, clean starts 8, 16,
+       24 and 40 samples ahead of a 14 dB burst (300 bursts each) missed
+       none, with detection from fill' 32 as with detection from fill' 64.
+     - ``test_clean_start_in_a_preamble_still_detects``,
+       ``acq_clean_start_in_preamble``, ``dv/tests/load``, ``make load``
+   * - AL2
+     - A capture at the first evaluated sample (fill' 32) takes
+       cand_minus = 0, so a preamble that peaked there commits with up to a
+       sample of timing error.
+     - medium
+     - The first sample evaluated after a clean start never crosses, so the
+       neighbour is captured with the peak as cand_minus and the parabola
+       clamps half a sample toward it.
+     - ``test_clean_start_in_a_preamble_still_detects`` (31 and 32 samples
+       lost), ``acq_clean_start_in_preamble``
+   * - AL3
+     - After a missed burst the data commits again and again, and the
+       strict rule passes about half of these candidates, so the next burst
+       one minimum guard later is often lost too.
+     - medium
+     - No change. The specification states it and limits the guard claim to
+       a received burst.
+     - ``dv/tests/load``, ``make load``
+   * - AL4
+     - The loose factor of 6 drops more real bursts near 0 dB than the
+       factor of 4 (1.3% against 0.5% at 1 dB on a simplified model).
+     - medium
+     - Kept, because the factor 4 passed a noise candidate of the reduced
+       load case that then verified on the next preamble. End to end the
+       model missed 293 of 1,280 bursts at 1 dB against 295 before. The
+       specification states the loss.
+     - measured on the model
+   * - AL5
+     - The missed-burst figures are far from the 1% requirement.
+     - medium
+     - The specification states the gap. It stays a known issue.
+     - ``make link-sync``
+   * - AL6
+     - The warm-up shift gives weights 2^−floor(log2 n), not 1/n, so it is
+       not exactly the running mean.
+     - low
+     - The specification calls it a power-of-two approximation.
+     - ``test_warm_up_estimate_is_a_running_mean``
+   * - AL7
+     - A partly seen preamble gives a frequency estimate up to about 10%
+       low.
+     - low
+     - No change. The specification states the bias.
+     - none
+   * - AL8
+     - The range of preambles detected across a clean start was not
+       derived.
+     - low
+     - The specification gives 31 samples and the metric loss, and says
+       that the detection rate there is not measured.
+     - none

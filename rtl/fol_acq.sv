@@ -454,7 +454,9 @@ module fol_acq
   assign noise_k = warm_r ? i_cfg.noise_shift : warm_shift_r;
   assign noise_delta = $signed({3'b000, metric_r, 8'd0}) - $signed({2'b00, nx_r});
   assign nx_new = NX_W'($signed({2'b00, nx_r}) + (noise_delta >>> noise_k));
-  assign capture = search_r && !commit_r && cross_r && (!cand_live_r || (metric_r > view_r.cand_metric));
+  // Capture only once the previous metric is known, so that cand_minus is real
+  assign capture = search_r && (view_r.fill != ACQ_FILL_W'(ACQ_PART_MIN)) && !commit_r && cross_r
+                 && (!cand_live_r || (metric_r > view_r.cand_metric));
 
   always_comb begin
     view_next = view_r;

@@ -275,8 +275,9 @@ becomes ``a = cand_age + 1``. Then:
   to step 5 as if no candidate had been held.
 
 **5. Threshold and capture.** With ``Nx = noise·256 + noise_frac`` as read,
-the sample crosses the threshold when warm' is 1 and
-``M·4096 >= acq_thr·Nx``. A crossing sample becomes the candidate when no
+the sample crosses the threshold when warm' is 1, fill' is not 32 and
+``M·4096 >= acq_thr·Nx``. The first sample evaluated after a clean start
+(fill' = 32) never crosses, so that every candidate has a real cand_minus. A crossing sample becomes the candidate when no
 candidate is held or when M is greater than cand_metric. Capture sets
 cand_valid = 1, cand_age = 0, cand_metric = M, cand_minus = prev_metric as
 read, cand_plus = 0, cand_d and cand_s from step 3, and lead_corr and
@@ -300,23 +301,31 @@ search mode. They keep their values through a burst and are where the next
 search starts from, while the fraction bits, the history and the fill count
 start again from 0 and warm starts at 1. The channel can therefore detect
 again 32 samples after fol_mf returns it to search, on a history that is
-partly 0. A burst that starts one minimum guard (8 symbols) after the
-previous burst or after a failed verification is detected, and so is a
-strong burst whose preamble began up to about 28 samples before a failed
-verification returned the channel to search. The noise estimate is left
-alone until fill' = 128 after such a clean start, since the history may
-already hold the next preamble before then. After a channel reset, warm is 0,
-the warm-up shift makes the estimate the running mean of the metrics so far,
-and detection waits for fill' = 128 on a full history.
+partly 0. A burst that starts one minimum guard (8 symbols) after a received
+burst or after a failed verification is detected. A burst whose preamble
+began up to 31 samples before a failed verification returned the channel to
+search peaks at fill' 33 or later and can be detected as well, with a metric
+that has lost about 3.4 dB when 28 samples are missing. Such a partly seen
+preamble also gives a frequency estimate up to about 10% low, because the
+partly filled segment is centred closer to the next one. How often these
+bursts are detected has not been measured. The noise estimate is left alone
+until fill' = 128 after such a clean start, since the history may already
+hold the next preamble before then. After a channel reset, warm is 0, the
+warm-up shift weights the n-th metric by 2^−floor(log2 n), a power-of-two
+approximation of the running mean, and detection waits for fill' = 128 on a
+full history.
 
 The lead check tightens in a strong signal because a constant envelope well
 above the noise leaves almost no entry with both magnitude bits 0, while
 noise leaves about one in three. A correlation sidelobe of a strong preamble,
 a false alarm in the data of a missed burst, or a noise candidate whose hold
 overlaps the start of a strong burst then needs a positive lead sum, which
-a true lead gives with a wide margin. Near the noise floor fewer than 52
-entries are loud and the check stays loose, so that weak bursts are not
-dropped.
+a true lead gives with a wide margin. The lead sum of such candidates has
+either sign, so the check rejects only about half of them. After a missed
+burst the data keeps crossing the threshold and committing, so the next
+burst one minimum guard later is then often lost as well. Near the noise
+floor fewer than 52 entries are loud and the check stays loose, so that weak
+bursts are not dropped.
 
 Detection
 ~~~~~~~~~
@@ -356,8 +365,9 @@ The timing comes from a parabola through the three metrics. With
 and ``δ = q`` if num >= 0, else −q. The peak lies at n_p + δ/32 samples.
 A denominator below 2 or a quotient above 16 means that a neighbour of the
 captured sample has the larger metric. This happens when the peak arrives
-on the last sample before warm becomes 1, so that the next sample is
-captured with the peak as cand_minus. The peak is then placed half a sample
+on the last sample before warm becomes 1, or on the first sample evaluated
+after a clean start (fill' = 32), so that the next sample is captured with
+the peak as cand_minus. The peak is then placed half a sample
 toward the larger neighbour. The sync slice is then:
 
 .. list-table::
@@ -494,11 +504,19 @@ which then blocked it.
 The lead check is differential on 2-bit samples, so at low SNR it is weak.
 Near the noise floor its pass rule only rejects leads that correlate clearly
 negatively with the pattern, so that it does not lose real bursts at an
-Es/N0 near 0 dB. On the reduced load case (K = 64, two bursts a channel at
-the minimum guard, 256 noise samples ahead of the first) the present rules
-missed none of 768 bursts at an Es/N0 of 14 dB, where the earlier rules
-missed 13, and 293 of 1,280 bursts at 1 dB, where the earlier rules missed
-295. Most of
+Es/N0 near 0 dB. The loose rule is 6·lead_corr + lead_energy >= 0 rather
+than 4·lead_corr + lead_energy >= 0, because the factor 4 passed a noise
+candidate in the reduced load case that then verified on the following
+preamble and lost the burst. The factor 6 drops somewhat more real bursts
+near 0 dB (a lead check loss of about 1.3% instead of 0.5% at 1 dB, measured
+on a simplified model only). On the reduced load case (K = 64, two bursts a
+channel at the minimum guard, 256 noise samples ahead of the first) the
+present rules missed none of 768 bursts at an Es/N0 of 14 dB, where the
+earlier rules missed 13, and 293 of 1,280 bursts at 1 dB, where the earlier
+rules missed 295. The difference at 1 dB is within the spread of the
+measurement. Acquisition is far from the requirement of at most 1% missed
+bursts at the Eb/N0 of 0.5 dB synchronization loss, about 4.5 dB at
+K = 1,024 (Es/N0 near 0.8 dB). Most of
 the protection against noise then comes from the threshold, and the
 differential term of the metric is there to lower the false-alarm rate at a
 given detection rate. The lead check sees α, not p, so a lead pattern and

@@ -101,8 +101,9 @@ LOOP_NARROW = (128, 256)
 ACQ_THR_RESET = 72
 NOISE_SHIFT_RESET = 8
 
-# Search after a clean start from this many samples, and tighten the lead
-# check when this many history entries are loud
+# Search after a clean start from this many samples, capturing only after
+# the first, and tighten the lead check when this many history entries are
+# loud
 ACQ_PART_MIN = 32
 ACQ_LOUD_MIN = 52
 
@@ -476,7 +477,7 @@ def acq_step(tok, cfg):
 
     # Compare with the noise-scaled threshold
     nx = common["noise"] * 256 + sv["noise_frac"]
-    crossing = warm and metric * 4096 >= cfg.acq_thr * nx
+    crossing = warm and fill != ACQ_PART_MIN and metric * 4096 >= cfg.acq_thr * nx
     if crossing and (not held or metric > sv["cand_metric"]):
         sv.update(cand_valid=1, cand_age=0, cand_metric=metric, cand_minus=sv["prev_metric"],
                   cand_plus=0, cand_d_re=d_re >> 9, cand_d_im=d_im >> 9, cand_s_re=s_re, cand_s_im=s_im,

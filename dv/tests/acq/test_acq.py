@@ -279,27 +279,29 @@ async def acq_lead_check_loudness(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def acq_clean_start_in_preamble(dut):
-    """A clean start 24 samples into a preamble detects it on the partly filled history."""
+    """Clean starts 24 and 32 samples into a preamble and 16 ahead of it detect it at its peak."""
     cfg = fe_unit.unit_config(acq_thr=72, noise_shift=8)
     cfg.prof = [[tx.with_profile(p, lead_pat=0x00B5A6C3) for p in pair] for pair in cfg.prof]
     drv = fe_unit.SlotDriver(dut, cfg)
     await drv.start()
     rng = np.random.default_rng(17)
-    delay, lost = 420.0, 24
-    signal, _ = fe_unit.burst_samples(rng, cfg, 700, delay, 0.006, 1.1, esn0_db=14.0)
-    samples = fe_unit.quantize(signal, LEVEL)
-
-    # Settle the level and noise on the lead-in, then restart as fol_mf leaves a failed verification
-    _, rec, _, _ = await feed(drv, cfg, samples[:330], ch=60, stop_on_detect=False, label="lead-in")
-    rec = fe.make_rec(fe.rec_common(rec), 1 << 415)
-    start = int(delay) + lost
-    detect_at, _, _, events = await feed(drv, cfg, samples[start:], ch=60, rec=rec, label="restart")
     commit_age = 2 * (cfg.prof[0][0].lead_len - 7)
-    assert detect_at is not None, "no detection after the clean start"
-    peak = start + detect_at - commit_age
-    dut._log.info("clean start %d samples into the preamble: events %s, peak at %d, expected near %.1f",
-                  lost, events, peak, delay + 63)
-    assert abs(peak - (delay + 63)) <= 1.0, f"peak at {peak}"
+    for index, lost in enumerate((24, 32, -16)):
+        delay = 420.0 + 0.3 * index
+        signal, _ = fe_unit.burst_samples(rng, cfg, 700, delay, 0.006, 1.1, esn0_db=14.0)
+        samples = fe_unit.quantize(signal, LEVEL)
+
+        # Settle the level and noise on the lead-in, then restart as fol_mf leaves a failed verification
+        ch = 60 + index
+        _, rec, _, _ = await feed(drv, cfg, samples[:330], ch=ch, stop_on_detect=False, label="lead-in")
+        rec = fe.make_rec(fe.rec_common(rec), 1 << 415)
+        start = int(delay) + lost
+        detect_at, _, _, events = await feed(drv, cfg, samples[start:], ch=ch, rec=rec, label=f"restart {lost}")
+        assert detect_at is not None, f"clean start at {lost}: no detection"
+        peak = start + detect_at - commit_age
+        dut._log.info("clean start %d samples into the preamble: events %s, peak at %d, expected near %.1f",
+                      lost, events, peak, delay + 63)
+        assert abs(peak - (delay + 63)) <= 1.0, f"clean start at {lost}: peak at {peak}"
 
 
 def test_acq():

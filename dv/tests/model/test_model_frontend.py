@@ -475,9 +475,10 @@ def test_warm_up_estimate_is_a_running_mean():
     assert abs(estimates[63] / 256 - np.mean(metrics[:64])) < 0.25 * np.mean(metrics[:64])
 
 
-@pytest.mark.parametrize("lost", [0, 12, 24])
+@pytest.mark.parametrize("lost", [-16, -8, 0, 12, 24, 31, 32])
 def test_clean_start_in_a_preamble_still_detects(lost):
-    # A clean start (failed verification) lost the first samples of a preamble
+    # A clean start (failed verification) lost the first samples of a preamble,
+    # or came a minimum guard or half of it ahead of the preamble
     rng = np.random.default_rng(54 + lost)
     profile = burst.with_profile(LEAD_PROFILE, lead_pat=0x00B5A6C3)
     cfg = make_config(profile, acq_thr=72, noise_shift=8)
