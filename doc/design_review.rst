@@ -7,7 +7,10 @@ only faults they could show. A second reading of the plan later added the
 cases marked S1 to S6. Later changes of the architecture were reviewed the
 same way before their RTL was written, and their rows carry the letter of the
 change: J for the job entry, E for the engine schedule and its forward
-memory, T for tracking, fade and LLR scaling, and A and AL for acquisition. Each row
+memory, T for tracking, fade and LLR scaling, and A and AL for acquisition. The
+rows AC belong to a coherent lead check for acquisition that was reviewed
+and measured on a patched copy of the model but not built (see the README's
+known issues). Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -445,3 +448,67 @@ listed in the README's known issues.
      - The specification gives 31 samples and the metric loss, and says
        that the detection rate there is not measured.
      - none
+   * - AC1
+     - The coherent lead check with ``VERIFY_THR`` 0x1000 still misses about
+       4.4% of bursts at Es/N0 0.79 dB, against at most 1%, and no setting
+       it lists reaches 1%.
+     - high
+     - Agreed, and the change was not built. The remaining shares would
+       need verification on more symbols, more detection margin and a
+       carrier loop that does not slip at the start.
+     - model study, 2,000 paired bursts (27.75% today, 4.55% with the
+       change) and 5,000 bursts (4.82%)
+   * - AC2
+     - False jobs on noise blind the channel for a whole burst, which the
+       missed-burst figure from short noise lead-ins leaves out.
+     - high
+     - Agreed. The blind time is about 0.66% today (verify failures) and
+       0.63% with the change (false jobs), and ``ACQ_THR`` 64 or a sign
+       test for verification were rejected for it.
+     - model study, 4.77 million noise samples
+   * - AC3
+     - Several compared figures differ by fewer bursts than 1,000 bursts
+       can resolve.
+     - medium
+     - The decision figures were measured again on 2,000 paired bursts and
+       the bound at the same ``VERIFY_THR``.
+     - model study
+   * - AC4
+     - A profile commit while a candidate is held mixes two lead patterns in
+       one sum and gives a phase half a cycle off.
+     - medium
+     - A capture records the profile index and copy, and a held candidate
+       is dropped when either changes.
+     - not built
+   * - AC5
+     - LEAD_LEN below 24 gives a negative threshold, an empty sum and an
+       11-bit constant.
+     - medium
+     - The lead formulas clamp LEAD_LEN to 24 to 32, which the profile
+       check already requires.
+     - not built
+   * - AC6
+     - The slot schedule has no spare cycle and two CORDIC rows disagree.
+     - medium
+     - Each CORDIC is stated as a pre-step plus 14 iterations, and the phase
+       carry is split over two cycles so that the token is final in cycle
+       19.
+     - not built
+   * - AC7
+     - The threshold was described per sample pair instead of per sample.
+     - low
+     - Reworded.
+     - none
+   * - AC8
+     - Quoted shares disagree with the tables.
+     - low
+     - The table values are quoted.
+     - none
+   * - AC9
+     - The lead sum's phase origin was checked for one preamble only, and is
+       half a cycle off when bit 31 of the preamble is 1.
+     - low
+     - The quarter turns are taken from the lead symbol's own PAM phase,
+       which holds for every preamble. Checked at 20 dB for three preambles
+       of both parities.
+     - model study
