@@ -430,8 +430,12 @@ def proposal(points, name, step, target=BER_TARGET):
     return round(guess, 2)
 
 
-def sweep(runner, base, variants, start, step, chunk, min_bursts, max_bursts, max_points=16):
-    """Points around BER 1e-4 for every variant, and the Eb/N0 of each there."""
+def sweep(runner, base, variants, start, step, chunk, min_bursts, max_bursts, max_points=16, max_ebn0=None):
+    """Points around BER 1e-4 for every variant, and the Eb/N0 of each there.
+
+    The sweep stops without a crossing when its next point would lie above
+    max_ebn0.
+    """
     points = []
     ebn0 = start
     runner.restart()
@@ -443,6 +447,9 @@ def sweep(runner, base, variants, start, step, chunk, min_bursts, max_bursts, ma
             ebn0 = min(proposal(points, name, step) for name in needed)
             if any(abs(ebn0 - p.ebn0) < 0.01 for p in points):
                 break
+        if max_ebn0 is not None and ebn0 > max_ebn0:
+            print(f"  next point {ebn0:.2f} dB lies above {max_ebn0:.2f} dB, the sweep stops", flush=True)
+            break
         counts = runner.point(dict(base, ebn0=ebn0), chunk, min_bursts, max_bursts, needed)
         point = Point(ebn0, esn0_of(ebn0, base["profile"]), counts)
         points.append(point)

@@ -11,30 +11,30 @@ MISS_BURSTS = 2000
 CHUNK = {64: 32, 1024: 8}
 
 
-def missed_burst_check(runner, label, base, points, name, chunk, bursts):
-    """Missed bursts over the two points around the crossing, topped up at the lower one."""
-    pair = common.bracket(points, name)
-    if pair is None:
-        print(f"MISS {label}: no points around BER 1e-4 for the missed-burst rate", flush=True)
-        return [f"{label}: missed-burst rate not measured"]
-    low, high = pair
-    total = common.Counts()
-    total.add(low.counts[name])
-    total.add(high.counts[name])
-    if total.bursts < bursts:
-        chunks = -(-(bursts - total.bursts) // chunk)
-        extra = runner.run(dict(base, ebn0=low.ebn0), chunks, chunk)[name]
-        low.counts[name].add(extra)
-        total.add(extra)
-    for point in pair:
-        counts = point.counts[name]
-        print(f"  {name:8s} Eb/N0 {point.ebn0:6.2f} dB  missed {counts.missed} of {counts.bursts}  "
-              f"jobs off the first data symbol {counts.false_jobs}", flush=True)
-    rate = total.miss_rate
-    verdict = "PASS" if rate <= MISS_LIMIT and total.model_errors == 0 else "MISS"
-    print(f"{verdict} {label}: missed bursts {total.missed} of {total.bursts} ({100 * rate:.2f}%) at Eb/N0 "
-          f"{low.ebn0:.2f} and {high.ebn0:.2f} dB, target at most {100 * MISS_LIMIT:.0f}%", flush=True)
+def missed_burst_check(runner, label, base, ebn0, name, chunk, bursts):
+    """Missed bursts at the Eb/N0 where the loss would be exactly the target."""
+    counts = runner.run(dict(base, ebn0=ebn0), -(-bursts // chunk), chunk)[name]
+    print(f"  {name:8s} Eb/N0 {ebn0:6.2f} dB  missed {counts.missed} of {counts.bursts}  "
+          f"jobs off the first data symbol {counts.false_jobs}  BER {counts.ber:9.3e}", flush=True)
+    rate = counts.miss_rate
+    verdict = "PASS" if rate <= MISS_LIMIT and counts.model_errors == 0 else "MISS"
+    print(f"{verdict} {label}: missed bursts {counts.missed} of {counts.bursts} ({100 * rate:.2f}%) at Eb/N0 "
+          f"{ebn0:.2f} dB, ideal synchronization plus {TARGET_DB} dB, target at most {100 * MISS_LIMIT:.0f}%",
+          flush=True)
     return [] if verdict == "PASS" else [f"{label}: missed-burst rate {100 * rate:.2f}%"]
+
+
+def loss_check(label, points, name, found, ideal, span):
+    """The synchronization loss, or its lower bound when the sweep stopped at its span."""
+    if found is not None:
+        return common.judge(f"{label}: synchronization loss", found, ideal, TARGET_DB)
+    above = [p.ebn0 for p in points if p.counts[name].ber >= common.BER_TARGET]
+    if not above:
+        return common.judge(f"{label}: synchronization loss", None, ideal, TARGET_DB)
+    top = max(above)
+    print(f"MISS {label}: synchronization loss more than {top - ideal:.2f} dB (BER still above 1e-4 at "
+          f"{top:.2f} dB, the sweep stops {span} dB above the ideal {ideal:.2f} dB)", flush=True)
+    return [f"{label}: synchronization loss more than {top - ideal:.2f} dB"]
 
 
 def main():
@@ -49,6 +49,8 @@ def main():
     parser.add_argument("--max-freq", type=float, default=common.ACQ_FREQ_RANGE,
                         help="carrier offsets are drawn within plus and minus this, in cycles per symbol")
     parser.add_argument("--miss-bursts", type=int, default=MISS_BURSTS, help="bursts for the missed-burst rate")
+    parser.add_argument("--span", type=float, default=3.0,
+                        help="the sweep stops this many dB above the ideal result")
     parser.add_argument("--min-bursts", type=int, default=0, help="bursts per point at least")
     parser.add_argument("--max-bursts", type=int, default=1_000_000, help="bursts per point at most")
     args = parser.parse_args()
@@ -83,15 +85,20 @@ def main():
                 continue
             print(f"K = {args.k}, {build} build: acquisition and tracking, carrier offsets within +-{args.max_freq} "
                   f"cycle per symbol", flush=True)
-            start = round(ideal[build] + 0.1, 1) if args.start is None else args.start
+            label = f"K = {args.k}, {build} build"
             base = dict(receiver="sync", profile=profile, config=changes, tables={build: tables[build]},
                         fade_en=build == "default", max_freq=args.max_freq)
+
+            # Count missed bursts where the loss would just meet its target
+            failures += missed_burst_check(runner, label, base, round(ideal[build] + TARGET_DB, 2), build, chunk,
+                                           args.miss_bursts)
+
+            # Sweep for the crossing, up to span above the ideal result
+            start = round(ideal[build] + 0.1, 1) if args.start is None else args.start
             points, found = common.sweep(runner, base, [build], start, args.step, chunk, args.min_bursts,
-                                         args.max_bursts)
+                                         args.max_bursts, max_ebn0=ideal[build] + args.span)
             failures += common.check_points(points, build, f"{build} sync")
-            label = f"K = {args.k}, {build} build"
-            failures += common.judge(f"{label}: synchronization loss", found[build], ideal[build], TARGET_DB)
-            failures += missed_burst_check(runner, label, base, points, build, chunk, args.miss_bursts)
+            failures += loss_check(label, points, build, found[build], ideal[build], args.span)
             print(f"  elapsed {common.elapsed(runner)}", flush=True)
     finally:
         runner.close()
