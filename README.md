@@ -92,12 +92,11 @@ make ci PYTHON=build/venv/bin/python
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
 | `make mutants` | the 30 mutants against their unit tests, and the equivalence proofs of the survivors (see `dv/mutants/mutants.tsv`) |
 
-On the last full run of `.ci/run` on a clean clone (about 42 minutes on 8
-cores), `make formal` passed 11 of 11 tasks, `make test` gave 160 passed and
-1 expected failure (the reduced load test, a known issue below),
-`make synth-lean` passed with 179,216 cells, and `make mutants` killed 21 of
-the 30 mutants, with 8 proved equivalent and 1 waived
-(`doc/verification.rst`).
+On the last full run of `.ci/run` on a clean clone (about 28 minutes on 8
+cores, which were also running the link measurements), `make formal` passed
+11 of 11 tasks, `make test` passed all 184 tests in 755 s, `make synth-lean`
+passed with 180,131 cells, and `make mutants` killed 21 of the 30 mutants,
+with 8 proved equivalent and 1 waived (`doc/verification.rst`).
 
 These targets run outside CI:
 
@@ -140,12 +139,12 @@ and decoder, their batch versions and floating-point twins. The proofs are in
 | SRAM, logical bits | at most 160,000 | 157,888 (180,112 after rounding to macro shapes) | `make ram-report` |
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +769 ps worst (fol_mf), both builds | `make synth` |
 | Standard-cell area | reported | 34,248 µm² default, 31,143 µm² lean, plus 12,083 µm² of RAM macros | `make synth` |
-| Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 179,216 generic cells, passes | `make synth-lean` |
+| Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 180,131 generic cells, passes | `make synth-lean` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4 | at most 0.5 dB | not measured, see known issues | `make link-sync` |
 | Missed bursts near that Eb/N0, K = 1,024, default build | at most 1% | about 22% (14 of 72 at 4.50 dB, 50 of 216 at 4.75 dB), missed | `make link-sync` |
-| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 128 bursts a point | default build below lean build | 0.23, 0.26, 0.84 against 0.27, 0.34, 0.92 | `make link-fade` |
+| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
 | Correctness properties | proved | 11 of 11 tasks pass: five proofs by k-induction (unbounded) and six bounded runs from reset | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
@@ -178,13 +177,15 @@ lose margin. `make pnr` is not built yet.
   K = 64), and a K = 1,024 burst now and then slips a carrier cycle near
   Es/N0 = 1 dB. Fade compensation costs in AWGN (5.0% raw errors against
   3.9% for the lean build at 3 dB).
-- In Clarke fading at fd·T 0.001 the margin of the default build is small. A
-  separate model run of 352 bursts gave both builds the same burst error
-  rate there.
-- `make test` takes about 31 minutes on 8 cores, against the ten minutes
-  aimed at, because the top-level tests simulate whole bursts through cocotb.
-  `ring_wrap`, which wraps a 4 KB ring more than twice on one channel, takes
-  about 21 minutes of it alone.
+- In Clarke fading at fd·T 0.001 the margin of the default build is small
+  (87 against 97 failed bursts of 400), and an earlier run of 352 bursts gave
+  both builds the same burst error rate there.
+- `make test` took about 13 minutes on 8 cores (754 s for 184 tests, on a
+  machine that also ran the link measurements), against the ten minutes
+  aimed at. The top-level tests run in a build that makes only the harness
+  ports public and pace the samples faster than the real rate where the test
+  is not about the rate. `one_channel` runs at the real rate in both builds
+  and takes about two minutes of it.
 - Completion of every job is proved only in parts. The job queue proof runs
   with a 2-entry queue, progress is a bounded check of the decode stage to
   depth 24 under a fair environment, the spill part of "exactly once" is
