@@ -30,9 +30,10 @@ one interrupt. The RTL is SystemVerilog for one 320 MHz clock on ASAP7.
 - 128 channels at 50 ksym/s, two samples per symbol, on one front end with a
   20-cycle slot per sample and a 512-bit context record per channel.
 - Preamble acquisition with a noise-scaled threshold, a held candidate that a
-  stronger peak can replace, a noise estimate kept across bursts so that a
-  channel detects again one minimum guard after a burst or a dropped false
-  alarm, and coarse timing, frequency and phase by CORDIC.
+  stronger peak can replace, a lead check that tightens in strong signals, a
+  noise estimate kept across bursts so that a channel detects again one
+  minimum guard after a received burst or a dropped false alarm, and coarse
+  timing, frequency and phase by CORDIC.
 - NCO derotation, cubic Farrow interpolation, decision-directed carrier and
   timing loops with a Doppler-rate integrator, and a carrier loop that narrows
   as the burst goes on.
@@ -143,7 +144,7 @@ and decoder, their batch versions and floating-point twins. The proofs are in
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4 | at most 0.5 dB | not measured, see known issues | `make link-sync` |
-| Missed bursts near that Eb/N0, K = 1,024, default build | at most 1% | about 22% (14 of 72 at 4.50 dB, 50 of 216 at 4.75 dB), missed | `make link-sync` |
+| Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1% | default build 28.4% (567 at 4.48 dB), lean build 35.3% (706 at 4.54 dB), missed | `make link-sync` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
 | Correctness properties | proved | 11 of 11 tasks pass: five proofs by k-induction (unbounded) and six bounded runs from reset | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
@@ -162,14 +163,24 @@ lose margin. `make pnr` is not built yet.
 
 ## Known issues
 
-- Acquisition misses far more bursts than the 1% target. `make link-sync`
-  missed about 22% of K = 1,024 bursts near BER 1e-4, and the model misses
-  about 5% at detection and 21% end to end at Es/N0 = 0 dB for K = 64. Most
-  misses are correct detections that then fail lead verification at low SNR,
-  or noise detections ahead of the burst that fail verification and block it.
-  A coherent frequency-step detection metric was designed and reviewed (rows
-  A1 to A9 of the review table) but not built, because on the model it
-  committed early on correlation sidelobes of strong bursts.
+- Acquisition misses far more bursts than the 1% target: 28.4% in the
+  default build and 35.3% in the lean build, over 2,000 K = 1,024 bursts at
+  ideal synchronization plus 0.5 dB (`make link-sync`). Most misses are
+  correct detections that then fail verification at the end of the lead,
+  because eight lead symbols and the phase carried from the preamble are too
+  little at an Es/N0 near 0.8 dB. A coherent lead check with its own phase
+  and frequency refinement and a lower verification threshold was reviewed
+  (rows AC1 to AC9 of the review table) and measured on a patched copy of
+  the model, where it cut the misses about sixfold but still missed several
+  percent. It was not built. An earlier coherent frequency-step metric
+  (rows A1 to A9) was not built either. Reaching 1% needs verification on
+  more symbols, more detection margin and a carrier loop that does not slip
+  in the first symbols.
+- The looser lead-check factor of 6, kept to reject a noise candidate of the
+  reduced load case, drops more real bursts near Es/N0 = 0 dB than the
+  factor of 4 did (review row AL4). After a missed burst, false alarms in its
+  data can also cost the next burst (AL3). The 0 dB acquisition figures in
+  the specification were measured before the present rules and say so.
 - The synchronization loss is not measured, because the runs were stopped
   before the sync receiver bracketed BER 1e-4. With the whole front end in
   the loop the raw sign errors are about twice those of the floating-point
