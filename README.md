@@ -138,8 +138,8 @@ and decoder, their batch versions and floating-point twins. The proofs are in
 | 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue and no missed detection. Engine busy 48.8 %, 9.58 cycles per bit and iteration, deepest backlog 126 jobs (64 in the queue, the rest in pending slots), worst burst end to completion 23.6 ms | `make load` |
 | Mixed burst lengths of review finding R14 | drops counted | 1 pending drop in each of the two cases | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 157,888 (180,112 after rounding to macro shapes) | `make ram-report` |
-| Setup slack at 320 MHz, slow corner, after synthesis | not negative | +769 ps worst (fol_mf), both builds | `make synth` |
-| Standard-cell area | reported | 34,248 µm² default, 31,143 µm² lean, plus 12,083 µm² of RAM macros | `make synth` |
+| Setup slack at 320 MHz, slow corner, after synthesis | not negative | +769 ps worst (fol_mf), both builds, fol_acq +1,287 ps | `make synth` |
+| Standard-cell area | reported | 34,264 µm² default, 31,123 µm² lean, plus 12,083 µm² of RAM macros | `make synth` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 180,131 generic cells, passes | `make synth-lean` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
