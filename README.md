@@ -112,10 +112,12 @@ These targets run outside CI:
 
 The link targets run the bit-exact model, print each figure with a PASS or
 MISS line against its target and exit non-zero on a miss. `LINK_ARGS` passes
-options such as burst counts (`dv/link/common.py`). A full `make link` needs
-about 40,000 core-seconds, so plan on about 1.5 hours on 8 free cores. The
-fading run of the results below (128 bursts a point) took 7 minutes on 3
-cores.
+options such as burst counts (`dv/link/common.py`). For the results below,
+`make link-fixed` took 20 minutes at K = 1,024 and 12 minutes at K = 64 on 3
+workers each, and `make link-fade` 14 minutes on 2 workers. `make link-sync`
+runs the whole front-end model on every sample, about 1 s of one core for a
+K = 1,024 burst, so its 2,000-burst count and its sweep take more than an
+hour on 3 workers for each build.
 
 The tests are in `dv/tests/<unit>/` for each unit, `dv/tests/top/` for the
 whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
@@ -191,7 +193,7 @@ lose margin. `make pnr` is not built yet.
 - In Clarke fading at fd·T 0.001 the margin of the default build is small
   (87 against 97 failed bursts of 400), and an earlier run of 352 bursts gave
   both builds the same burst error rate there.
-- `make test` took about 13 minutes on 8 cores (754 s for 184 tests, on a
+- `make test` took about 13 minutes on 8 cores (755 s for 184 tests, on a
   machine that also ran the link measurements), against the ten minutes
   aimed at. The top-level tests run in a build that makes only the harness
   ports public and pace the samples faster than the real rate where the test
