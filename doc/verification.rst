@@ -99,14 +99,11 @@ there, so that a burst of it ends while its pending slot still waits for the
 round-robin admission. You can run any case alone with
 ``python dv/load/run.py <case>``.
 
-The last run of ``full``, at commit cd6814d, missed one burst of 256. The
-model misses the same burst, so the front end and the model agree, but the
-case fails on it. Every job that was created completed once and matched the
-model bit for bit, and no sample, ring reservation or queue entry was lost.
-The ``mixed`` and ``mixed_guard`` rows come from commit a80a8ef, before
-acquisition could detect a burst one minimum guard after the previous one,
-so their misses include the bursts that follow with that guard. The pending
-drop of ``mixed_guard`` is the one expected from the review finding R14.
+The last run of ``full``, at commit be38e91, decoded every burst bit-exact
+with no loss anywhere. The ``mixed`` and ``mixed_guard`` rows come from the
+acquisition rules of commit 57d834e, before the first sample after a clean
+start was kept from becoming a candidate. Their pending drops are the ones
+expected from the review finding R14.
 
 .. list-table::
    :header-rows: 1
@@ -122,28 +119,28 @@ drop of ``mixed_guard`` is the one expected from the review finding R14.
      - Worst burst end to completion
    * - ``full``
      - 256
-     - 255
-     - 1
+     - 256
+     - 0
      - 0
      - 48.8 %
-     - 125
-     - 23.4 ms
+     - 126
+     - 23.6 ms
    * - ``mixed``
      - 143
-     - 127
-     - 16
+     - 142
      - 0
-     - not measured
-     - 116
-     - 21.7 ms
-   * - ``mixed_guard``
-     - 141
-     - 132
-     - 8
      - 1
      - not measured
-     - 116
-     - 21.7 ms
+     - 124
+     - 23.4 ms
+   * - ``mixed_guard``
+     - 141
+     - 140
+     - 0
+     - 1
+     - not measured
+     - 124
+     - 23.4 ms
 
 The ``ci`` case runs in every ``make test``, where its figures are printed.
 

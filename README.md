@@ -145,7 +145,7 @@ and decoder, their batch versions and floating-point twins. The proofs are in
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 180,131 generic cells, passes | `make synth-lean` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
-| Synchronization loss at BER 1e-4 | at most 0.5 dB | not measured, see known issues | `make link-sync` |
+| Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1% | default build 28.4% (567 at 4.48 dB), lean build 35.3% (706 at 4.54 dB), missed | `make link-sync` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
 | Correctness properties | proved | 11 of 11 tasks pass: five proofs by k-induction (unbounded) and six bounded runs from reset | `make formal` |
@@ -183,13 +183,14 @@ lose margin. `make pnr` is not built yet.
   factor of 4 did (review row AL4). After a missed burst, false alarms in its
   data can also cost the next burst (AL3). The 0 dB acquisition figures in
   the specification were measured before the present rules and say so.
-- The synchronization loss is not measured, because the runs were stopped
-  before the sync receiver bracketed BER 1e-4. With the whole front end in
-  the loop the raw sign errors are about twice those of the floating-point
-  twin with ideal synchronization (5.0% against 2.5% at Es/N0 = 3 dB and
-  K = 64), and a K = 1,024 burst now and then slips a carrier cycle near
-  Es/N0 = 1 dB. Fade compensation costs in AWGN (5.0% raw errors against
-  3.9% for the lean build at 3 dB).
+- The synchronization loss misses its target by far. Its sweep was stopped
+  for time with the bit error rate still well above 1e-4, at 1.9e-3 at
+  5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
+  against 3.98 and 4.04 dB with ideal synchronization. Over the last points
+  the bit errors fell only slowly with Eb/N0 while the missed bursts stayed
+  between 11% and 26%, which points at whole bursts lost to carrier slips on
+  top of the acquisition misses. The tracking loops were not redesigned
+  again.
 - In Clarke fading at fd·T 0.001 the margin of the default build is small
   (87 against 97 failed bursts of 400), and an earlier run of 352 bursts gave
   both builds the same burst error rate there.
