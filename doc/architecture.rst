@@ -127,59 +127,78 @@ A small arbiter merges the write bursts of fol_spill (ID 0) and fol_out (ID
 SRAM budget
 -----------
 
-Every array of 512 bits or more sits behind a RAM wrapper (single port, or
-one read and one write port, no write mask, like the ASAP7 macros). The
-budget is 160,000 bits counted at logical size. ``make synth`` lists every
-wrapper instance and fails above the budget. The ring-state word grew from
-the planned 48 bits to 80 to hold the pending slot, with its burst sequence
-number, beside the ring pointers. A job queue entry is 40 bits, the burst
-sequence number included, so that every result carries it.
+Every array of 512 bits or more sits behind a RAM wrapper, either single
+port (``fol_ram_sp``) or one read and one write port (``fol_ram_1r1w``).
+The budget is 160,000 bits counted at logical size, and ``make ram-report``
+fails above it. The same report gives the bits of the ASAP7 macros that the
+wrappers map to, which are described in the synthesis document. The
+ring-state word grew from the planned 48 bits to 80 to hold the pending slot,
+with its burst sequence number, beside the ring pointers. A job queue entry
+is 40 bits, the burst sequence number included, so that every result carries
+it. Each working bank is single-port, because the fetch fills a bank only
+while the engine does not read it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 35 20
+   :widths: 28 13 14 27 18
 
    * - RAM
      - Unit
-     - Organization
+     - Ports
+     - Words × bits
      - Bits
    * - Channel context
      - fol_ingress
-     - 128 x 512
+     - single
+     - 128 × 512
      - 65,536
    * - Soft-symbol staging
      - fol_spill
-     - 128 x 32 x 6
+     - single
+     - 256 × 96
      - 24,576
    * - Ring state and pending slots
      - fol_spill
-     - 128 x 80
+     - single
+     - 128 × 80
      - 10,240
    * - Job queue
      - fol_jobq
-     - 64 x 40
+     - 1R1W
+     - 64 × 40
      - 2,560
    * - Working banks
      - fol_jobq
-     - 2 x 2,352 x 6
+     - single
+     - 2 × 294 × 48
      - 28,224
    * - Extrinsic store
      - fol_ilv
-     - 2,088 x 6
+     - 1R1W
+     - 2,088 × 6
      - 12,528
    * - Decision bank
      - fol_ilv
-     - 1,040 x 1
+     - 1R1W
+     - 130 × 8
      - 1,040
    * - Interleaver check map
      - fol_ilv
-     - 2,112 x 1
+     - 1R1W
+     - 2,112 × 1
      - 2,112
-   * - Window memory
+   * - Forward metrics
      - fol_siso
-     - alpha 2 x 64 x 80, inputs 64 x 13
-     - 11,072
+     - 1R1W
+     - 2 × 64 × 80
+     - 10,240
+   * - Engine input buffers
+     - fol_siso
+     - 1R1W
+     - 2 × 32 × 13
+     - 832
    * - Total
+     -
      -
      -
      - 157,888

@@ -67,36 +67,47 @@ Memory macros
 
 ``fol_ram_sp`` and ``fol_ram_1r1w`` keep their behavioral arrays for
 simulation, lint and ``make elab``. The macro mapping is compiled only when
-``FOL_ASAP7_MACROS`` is defined, and only ``syn/config.mk`` defines it. A
-wrapper of 4,096 bits or less stays in flops in every build.
+``FOL_ASAP7_MACROS`` is defined, which ``syn/config.mk`` and the wrapper test
+do. A wrapper of 4,096 bits or less stays in flops in every build.
 
 A single-port wrapper is tiled in depth and width from one ``fakeram`` shape.
 Of the fifteen shapes, the one with the fewest macro bits is used, and among
 equals the one with the fewest macros. The ``fakeram`` macros have no write
 mask, so every word has a row of its own.
 
-A one-read one-write wrapper uses a ``fakeregfile`` shape. These macros have a
-bit write mask, so narrow words are packed several to a row. The word count
-per row is a power of two, so that the lane is an address slice, and a write
-drives only its own lane's mask bits. The shape and packing with the fewest
-macro bits are used. The report script ``syn/ram_report.py`` makes the same
-choice, so its macro column is what the flow instantiates.
+A one-read one-write wrapper uses a ``fakeregfile`` shape. These macros have
+a bit write mask, so narrow words are packed several to a row, and a write
+drives only its own lane's mask bits. Any word count that fits the row can be
+chosen. The row address is the word address divided by that count, computed
+as a multiply by the reciprocal rounded up to enough fraction bits to be
+exact for every address of the port, and the lane is the remainder. A
+power-of-two count reduces to an address slice. The shape and packing with
+the fewest macro bits are used, then the fewest macros.
+
+``syn/ram_report.py`` searches the shapes in the same order with the same
+tie rule, so its mapping column is what the flow instantiates. The wrapper
+test (``dv/tests/ram``) checks that for every wrapper size of the design and
+one power-of-two packing. It elaborates the mapped wrapper on macro models
+written for the test, finds the expected macro in every tile, and compares
+random reads and writes with a Python memory on every cycle.
 
 Note the following about the mapped wrappers, because the behavioral model
 cannot show them:
 
 - The read data of a tiled wrapper is selected by the tile row and lane
   registered at the last read. The mapping therefore relies on a macro
-  holding its output until its next read, as the behavioral array does. The
-  platform's placeholder macros define no behavior for this.
+  holding its output until its next read, as the behavioral array and the
+  test's macro models do. The platform's placeholder macros define no
+  behavior for this.
 - A read of the word written in the same cycle returns the old word in the
   behavioral ``fol_ram_1r1w``. The placeholder register file does not define
-  this case either, so a unit must not depend on it.
-- The mapping was checked in simulation against the behavioral wrappers with
-  simple macro models that hold their output, for every shape the design
-  uses and for several other sizes. Those models are not part of the
-  repository. The gate-level test of the synthesized netlist, which belongs
-  to the layout sign-off, has not been run.
+  this case either, so a unit must not depend on it, and the wrapper test
+  does not exercise it.
+- The divider of a packed register file lies in the read and write address
+  paths. In the extrinsic store it is a 12-bit multiply by 4,682 (seven words
+  a row).
+- The gate-level test of the synthesized netlist, which belongs to the layout
+  sign-off, has not been run.
 
 Constraints
 -----------
@@ -147,64 +158,64 @@ default and the lean build have the same RAMs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 11 27 9 14 9 20 10
+   :widths: 11 27 8 13 9 21 11
 
    * - Unit
      - Wrapper instance
      - Ports
-     - Organization
+     - Words × bits
      - Bits
      - Mapping
      - Bits after rounding
    * - fol_ingress
      - ``u_ctx_ram`` channel context
-     - single port
+     - single
      - 128 × 512
      - 65,536
      - 4 × fakeram7_64x256
      - 65,536
    * - fol_spill
      - ``u_stage_ram`` soft-symbol staging
-     - single port
+     - single
      - 256 × 96
      - 24,576
      - 3 × fakeram7_256x32
      - 24,576
    * - fol_spill
-     - ``u_ring_ram`` ring state and pending slots
-     - single port
-     - 128 × 64
-     - 8,192
-     - 1 × fakeram7_128x64
-     - 8,192
+     - ``u_ring.u_ring_ram`` ring state and pending slots
+     - single
+     - 128 × 80
+     - 10,240
+     - 8 × fakeram_64x20
+     - 10,240
    * - fol_jobq
      - ``g_bank[0].u_bank_ram`` working bank
-     - 1R1W
+     - single
      - 294 × 48
      - 14,112
-     - 5 × fakeregfile_64x64
-     - 20,480
+     - 10 × fakeram7_64x25
+     - 16,000
    * - fol_jobq
      - ``g_bank[1].u_bank_ram`` working bank
-     - 1R1W
+     - single
      - 294 × 48
      - 14,112
-     - 5 × fakeregfile_64x64
-     - 20,480
+     - 10 × fakeram7_64x25
+     - 16,000
    * - fol_jobq
      - ``u_queue_ram`` job queue
      - 1R1W
-     - 64 × 24
-     - 1,536
+     - 64 × 40
+     - 2,560
      - flops
-     - 1,536
+     - 2,560
    * - fol_ilv
      - ``u_ext_ram`` extrinsic store
      - 1R1W
      - 2,088 × 6
      - 12,528
-     - 5 × fakeregfile_64x64, 8 words a row
-     - 20,480
+     - 10 × fakeregfile_32x46, 7 words a row
+     - 14,720
    * - fol_ilv
      - ``u_dec_ram`` decision bank
      - 1R1W
@@ -220,12 +231,12 @@ default and the lean build have the same RAMs.
      - flops
      - 2,112
    * - fol_siso
-     - ``u_alpha_ram0`` to ``u_alpha_ram2`` forward metrics
+     - ``g_alpha[0]``, ``g_alpha[1]`` forward metrics
      - 1R1W
-     - 32 × 54, 32 × 53, 32 × 53
-     - 5,120
-     - flops
-     - 5,120
+     - 2 × 64 × 80
+     - 10,240
+     - 2 × 4 × fakeregfile_32x46
+     - 11,776
    * - fol_siso
      - ``g_buf[0]``, ``g_buf[1]`` input buffers
      - 1R1W
@@ -234,20 +245,37 @@ default and the lean build have the same RAMs.
      - flops
      - 832
    * - Total
-     - 
-     - 
-     - 
-     - 149,696
-     - 
-     - 170,384
+     -
+     -
+     -
+     - 157,888
+     -
+     - 165,392
 
-The logical total is 149,696 bits, within the 160,000-bit budget, and no flop
+The logical total is 157,888 bits, within the 160,000-bit budget, and no flop
 array of 512 bits or more sits outside the wrappers. After rounding to the
-macro shapes, 159,744 bits are in macros and 10,640 bits stay in flops,
-170,384 bits in all. The budget is counted at the logical size, so the
-rounded figure is reported but not judged. Most of the rounding comes from
-the one-read one-write arrays, because ASAP7 offers only three register-file
-shapes.
+macro shapes, 158,848 bits are in macros, also within 160,000, and 6,544 bits
+stay in flops. The budget is judged at the logical size. The macro figure is
+reported against the same limit but not judged, and the flop arrays are not
+SRAM.
+
+Three RAMs round up, each for its own reason:
+
+- A working bank word holds the eight LLRs of one 64-bit AXI beat, so it is
+  48 bits wide. Two ``fakeram7_64x25`` side by side are the closest fit. The
+  register files would need a 64-bit row for every 48-bit word (20,480 bits),
+  because a row cannot hold a second word.
+- The extrinsic store packs seven 6-bit words into each 46-bit row of
+  ``fakeregfile_32x46``, which leaves 4 bits a row and 21 rows of the last
+  macro unused. The best power-of-two packing, eight words into a 64-bit row,
+  needs five ``fakeregfile_64x64`` (20,480 bits).
+- A forward-metric word is 80 bits, wider than any register-file row, so it
+  spans two 46-bit columns. A narrower word would mean a change to
+  ``fol_siso``, which was left as it is.
+
+The working banks were one-read one-write RAMs of five ``fakeregfile_64x64``
+each, and the extrinsic store packed eight words a row in five
+``fakeregfile_64x64``. That mapping held 173,568 bits in macros.
 
 Standard-cell area
 ~~~~~~~~~~~~~~~~~~

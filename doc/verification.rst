@@ -7,7 +7,8 @@ model in ``dv/model/``. Verilator starts every register from a random value
 (``--x-initial unique``, ``+verilator+rand+reset+2``), so a test sees the
 design leave reset exactly as it would from an unknown power-up state.
 ``make test`` runs the whole suite. Set ``FOL_BUILD_DIR`` to keep your own
-builds apart when you share a tree.
+builds apart when you share a tree. ``dv/tests/ram/`` runs the RAM wrappers in
+their ASAP7 macro mapping, which the synthesis document describes.
 
 Load test
 ---------

@@ -422,18 +422,27 @@ module fol_jobq
   // Working banks
   // ---------------------------------------------------------------------------
 
+  // Each bank is single-port, because the fetch fills it and the engine
+  // reads it in different cycles.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    fol_ram_1r1w #(
+    logic                   rd_en;
+    logic                   wr_en;
+    logic [BANK_ADDR_W-1:0] addr;
+
+    assign rd_en = i_llr_rd_en && (dec_bank_r == b[0]);
+    assign wr_en = bank_wr_en && (cur_bank_r == b[0]);
+    assign addr  = wr_en ? bank_wr_addr : i_llr_rd_addr[SYM_W-1:LANE_W];
+
+    fol_ram_sp #(
         .DEPTH(BANK_WORDS),
         .WIDTH(BANK_W)
     ) u_bank_ram (
-        .i_clk    (i_clk),
-        .i_rd_en  (i_llr_rd_en && (dec_bank_r == b[0])),
-        .i_rd_addr(i_llr_rd_addr[SYM_W-1:LANE_W]),
-        .o_rd_data(bank_rd_data[b]),
-        .i_wr_en  (bank_wr_en && (cur_bank_r == b[0])),
-        .i_wr_addr(bank_wr_addr),
-        .i_wr_data(bank_wr_data)
+        .i_clk  (i_clk),
+        .i_en   (rd_en || wr_en),
+        .i_we   (wr_en),
+        .i_addr (addr),
+        .i_wdata(bank_wr_data),
+        .o_rdata(bank_rd_data[b])
     );
   end
 
@@ -754,6 +763,11 @@ module fol_jobq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    bank_wr_en |-> cur_has_bank_r && !(dec_r != DEC_IDLE && dec_bank_r == cur_bank_r))
   else $error("fol_jobq: fetch into the bank being decoded");
+
+  a_bank_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_llr_rd_en && bank_wr_en && (dec_bank_r == cur_bank_r)))
+  else $error("fol_jobq: working bank read and written in one cycle");
 `endif
 
 endmodule

@@ -24,16 +24,16 @@ module fol_ram_1r1w #(
   localparam int SHAPE_DEPTH[NUM_SHAPES] = '{128, 32, 64};
   localparam int SHAPE_WIDTH[NUM_SHAPES] = '{64, 46, 64};
 
-  // Pick shape and words per row for the fewest macro bits. The macros
-  // have a bit write mask, so narrow words are packed several to a row,
-  // and only powers of two keep the lane an address slice.
+  // Pick shape and words per row for the fewest macro bits, then the fewest
+  // macros. The macros have a bit write mask, so narrow words are packed
+  // several to a row.
   function automatic int best_choice(input bit want_fold);
     int best_shape = 0;
     int best_fold = 1;
     longint best_bits = 0;
     int best_tiles = 0;
     for (int s = 0; s < NUM_SHAPES; s++) begin
-      for (int fold = 1; fold == 1 || fold * WIDTH <= SHAPE_WIDTH[s]; fold *= 2) begin
+      for (int fold = 1; fold == 1 || fold * WIDTH <= SHAPE_WIDTH[s]; fold++) begin
         int rows = ((DEPTH + fold - 1) / fold + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s];
         int cols = (WIDTH * fold + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s];
         longint bits = longint'(rows * cols) * SHAPE_DEPTH[s] * SHAPE_WIDTH[s];
@@ -78,18 +78,39 @@ module fol_ram_1r1w #(
   if (USE_MACRO) begin : g_macro
     localparam int SHAPE = best_choice(1'b0);
     localparam int FOLD = best_choice(1'b1);
-    localparam int LANE_W = $clog2(FOLD);
+    localparam int LANE_W = (FOLD > 1) ? $clog2(FOLD) : 1;
     localparam int M_DEPTH = SHAPE_DEPTH[SHAPE];
     localparam int M_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int M_ADDR_W = $clog2(M_DEPTH);
+    localparam int LINES = (DEPTH + FOLD - 1) / FOLD;
     localparam int LINE_W = FOLD * WIDTH;
-    localparam int ROWS = ((DEPTH + FOLD - 1) / FOLD + M_DEPTH - 1) / M_DEPTH;
+    localparam int ROWS = (LINES + M_DEPTH - 1) / M_DEPTH;
     localparam int COLS = (LINE_W + M_WIDTH - 1) / M_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int LINE_ADDR_W = (ADDR_W > LANE_W) ? ADDR_W - LANE_W : 1;
+    localparam int LINE_ADDR_W = (LINES > 1) ? $clog2(LINES) : 1;
+
+    // The line is the address divided by FOLD, taken as a multiply by the
+    // reciprocal rounded up to DIV_SHIFT fraction bits. That is exact for
+    // every address of ADDR_W bits, and a power-of-two FOLD reduces to a shift.
+    localparam int DIV_SHIFT = ADDR_W + LANE_W;
+    localparam longint RECIP = ((longint'(1) << DIV_SHIFT) + longint'(FOLD) - 1) / longint'(FOLD);
+    localparam int PROD_W = ADDR_W + DIV_SHIFT + 1;
+
+    function automatic logic [LINE_ADDR_W-1:0] line_of(input logic [ADDR_W-1:0] addr);
+      logic [PROD_W-1:0] product;
+      product = PROD_W'(addr) * PROD_W'(RECIP);
+      return LINE_ADDR_W'(product >> DIV_SHIFT);
+    endfunction
+
+    function automatic logic [LANE_W-1:0] lane_of(input logic [ADDR_W-1:0] addr,
+                                                  input logic [LINE_ADDR_W-1:0] line);
+      return LANE_W'(addr - ADDR_W'(line) * ADDR_W'(FOLD));
+    endfunction
 
     logic [ LINE_ADDR_W-1:0] rd_line;
     logic [ LINE_ADDR_W-1:0] wr_line;
+    logic [      LANE_W-1:0] rd_lane;
+    logic [      LANE_W-1:0] wr_lane;
     logic [    M_ADDR_W-1:0] macro_rd_addr;
     logic [    M_ADDR_W-1:0] macro_wr_addr;
     logic [       ROW_W-1:0] rd_row;
@@ -106,8 +127,17 @@ module fol_ram_1r1w #(
     logic [       WIDTH-1:0] lane_data     [FOLD];
 
     // Split addresses into line and lane
-    assign rd_line = LINE_ADDR_W'(i_rd_addr >> LANE_W);
-    assign wr_line = LINE_ADDR_W'(i_wr_addr >> LANE_W);
+    if (FOLD > 1) begin : g_fold
+      assign rd_line = line_of(i_rd_addr);
+      assign wr_line = line_of(i_wr_addr);
+      assign rd_lane = lane_of(i_rd_addr, rd_line);
+      assign wr_lane = lane_of(i_wr_addr, wr_line);
+    end else begin : g_no_fold
+      assign rd_line = LINE_ADDR_W'(i_rd_addr);
+      assign wr_line = LINE_ADDR_W'(i_wr_addr);
+      assign rd_lane = '0;
+      assign wr_lane = '0;
+    end
     assign macro_rd_addr = M_ADDR_W'({{M_ADDR_W{1'b0}}, rd_line});
     assign macro_wr_addr = M_ADDR_W'({{M_ADDR_W{1'b0}}, wr_line});
     if (ROWS > 1) begin : g_row
@@ -126,7 +156,7 @@ module fol_ram_1r1w #(
     // Copy the word to every lane and mask all but its own
     for (genvar l = 0; l < FOLD; l++) begin : g_lane
       if (FOLD > 1) begin : g_sel
-        assign wmask_pad[l*WIDTH+:WIDTH] = {WIDTH{i_wr_addr[LANE_W-1:0] == LANE_W'(l)}};
+        assign wmask_pad[l*WIDTH+:WIDTH] = {WIDTH{wr_lane == LANE_W'(l)}};
       end else begin : g_all
         assign wmask_pad[l*WIDTH+:WIDTH] = '1;
       end
@@ -150,7 +180,7 @@ module fol_ram_1r1w #(
 
       always_ff @(posedge i_clk) begin
         if (i_rd_en) begin
-          rd_lane_r <= i_rd_addr[LANE_W-1:0];
+          rd_lane_r <= rd_lane;
         end
       end
 

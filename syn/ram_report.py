@@ -41,7 +41,7 @@ RF_SHAPES = {
 
 
 def sp_tiling(depth, width):
-    """Pick the single-port shape with the fewest macro bits."""
+    """Pick the single-port shape with the fewest macro bits, then macros."""
     best = None
     for name, (mdepth, mwidth) in SP_SHAPES.items():
         rows = math.ceil(depth / mdepth)
@@ -54,19 +54,20 @@ def sp_tiling(depth, width):
 
 
 def rf_tiling(depth, width):
-    """Pick the register-file shape and word folding with the fewest bits."""
+    """Pick the register-file shape and words per row with the fewest bits.
+
+    Same search order and tie rule as fol_ram_1r1w, so the first of equal
+    choices wins in both.
+    """
     best = None
     for name, (mdepth, mwidth) in RF_SHAPES.items():
-        # Fold only by powers of two, so a lane is an address slice
-        fold = 1
-        while fold == 1 or fold * width <= mwidth:
+        for fold in range(1, max(1, mwidth // width) + 1):
             rows = math.ceil(math.ceil(depth / fold) / mdepth)
             cols = math.ceil(width * fold / mwidth)
             bits = rows * cols * mdepth * mwidth
-            key = (bits, rows * cols, fold)
+            key = (bits, rows * cols)
             if best is None or key < best[0]:
                 best = (key, name, rows, cols, fold)
-            fold *= 2
     return best
 
 
@@ -169,10 +170,14 @@ def report(title, rows, failures, out):
             flop_total += bits
     out.append("-" * len(header))
     out.append(f"{'total':<66} {total:>8} {macro_total:>10}")
-    out.append(f"after rounding: {macro_total - flop_total} bits in macros "
+    in_macros = macro_total - flop_total
+    out.append(f"after rounding: {in_macros} bits in macros "
                f"and {flop_total} bits in flops")
     verdict = "PASS" if total <= BUDGET_BITS else "FAIL"
     out.append(f"budget: {total} of {BUDGET_BITS} logical bits, {verdict}")
+    fit = "within" if in_macros <= BUDGET_BITS else "above"
+    out.append(f"macro bits: {in_macros} of {BUDGET_BITS}, {fit} the budget "
+               "(reported, not judged)")
     if failures:
         for unit, path, depth, width, bits in failures:
             out.append(f"FAIL flop array outside the wrappers: {unit} "

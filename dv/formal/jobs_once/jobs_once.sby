@@ -33,9 +33,9 @@ metrics_bmc: smtbmc yices
 jobq_live: abc bmc3
 
 [script]
-jobq: read_slang -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
-jobq_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
-jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq: read_slang -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
 jobq: prep -top jobq_once_fv
 jobq_bmc: prep -top jobq_once_fv
 jobq_live: prep -top jobq_once_fv
@@ -56,8 +56,11 @@ jobq_live: ../../../rtl/fol_pkg.sv
 jobq: ../../../rtl/fol_jobq_pkg.sv
 jobq_bmc: ../../../rtl/fol_jobq_pkg.sv
 jobq_live: ../../../rtl/fol_jobq_pkg.sv
+jobq: ../../../rtl/fol_ram_sp.sv
 jobq: ../../../rtl/fol_ram_1r1w.sv
+jobq_bmc: ../../../rtl/fol_ram_sp.sv
 jobq_bmc: ../../../rtl/fol_ram_1r1w.sv
+jobq_live: ../../../rtl/fol_ram_sp.sv
 jobq_live: ../../../rtl/fol_ram_1r1w.sv
 jobq: ../../../rtl/fol_jobq_fetch.sv
 jobq_bmc: ../../../rtl/fol_jobq_fetch.sv

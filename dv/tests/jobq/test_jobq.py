@@ -805,6 +805,7 @@ def test_jobq():
         sources=[
             rtl / "fol_pkg.sv",
             rtl / "fol_jobq_pkg.sv",
+            rtl / "fol_ram_sp.sv",
             rtl / "fol_ram_1r1w.sv",
             rtl / "fol_jobq_fetch.sv",
             rtl / "fol_jobq.sv",
