@@ -136,7 +136,8 @@ ring-state word grew from the planned 48 bits to 80 to hold the pending slot,
 with its burst sequence number, beside the ring pointers. A job queue entry
 is 40 bits, the burst sequence number included, so that every result carries
 it. Each working bank is single-port, because the fetch fills a bank only
-while the engine does not read it.
+while the engine does not read it. The job queue is single-port too, and a
+push holds the read of the next head entry off for one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -164,7 +165,7 @@ while the engine does not read it.
      - 10,240
    * - Job queue
      - fol_jobq
-     - 1R1W
+     - single
      - 64 × 40
      - 2,560
    * - Working banks

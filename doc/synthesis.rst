@@ -68,12 +68,14 @@ Memory macros
 ``fol_ram_sp`` and ``fol_ram_1r1w`` keep their behavioral arrays for
 simulation, lint and ``make elab``. The macro mapping is compiled only when
 ``FOL_ASAP7_MACROS`` is defined, which ``syn/config.mk`` and the wrapper test
-do. A wrapper of 4,096 bits or less stays in flops in every build.
+do.
 
 A single-port wrapper is tiled in depth and width from one ``fakeram`` shape.
 Of the fifteen shapes, the one with the fewest macro bits is used, and among
 equals the one with the fewest macros. The ``fakeram`` macros have no write
-mask, so every word has a row of its own.
+mask, so every word has a row of its own. A single-port wrapper of 4,096 bits
+or less is mapped only when a shape tiles it with no spare bit, and otherwise
+stays in flops.
 
 A one-read one-write wrapper uses a ``fakeregfile`` shape. These macros have
 a bit write mask, so narrow words are packed several to a row, and a write
@@ -81,8 +83,11 @@ drives only its own lane's mask bits. Any word count that fits the row can be
 chosen. The row address is the word address divided by that count, computed
 as a multiply by the reciprocal rounded up to enough fraction bits to be
 exact for every address of the port, and the lane is the remainder. A
-power-of-two count reduces to an address slice. The shape and packing with
-the fewest macro bits are used, then the fewest macros.
+power-of-two count reduces to an address slice. When the last macro row
+would hold 512 bits or fewer, those lines stay in flops inside the wrapper,
+with the same lane masks and read timing. The shape and packing with the
+fewest macro bits are used, then the fewest macros. A one-read one-write
+wrapper of 4,096 bits or less stays in flops.
 
 ``syn/ram_report.py`` searches the shapes in the same order with the same
 tie rule, so its mapping column is what the flow instantiates. The wrapper
@@ -204,18 +209,18 @@ default and the lean build have the same RAMs.
      - 16,000
    * - fol_jobq
      - ``u_queue_ram`` job queue
-     - 1R1W
+     - single
      - 64 × 40
      - 2,560
-     - flops
+     - 2 × fakeram_64x20
      - 2,560
    * - fol_ilv
      - ``u_ext_ram`` extrinsic store
      - 1R1W
      - 2,088 × 6
      - 12,528
-     - 10 × fakeregfile_32x46, 7 words a row
-     - 14,720
+     - 9 × fakeregfile_32x46, 7 words a row, 462 bits in flops
+     - 13,710
    * - fol_ilv
      - ``u_dec_ram`` decision bank
      - 1R1W
@@ -250,32 +255,40 @@ default and the lean build have the same RAMs.
      -
      - 157,888
      -
-     - 165,392
+     - 164,382
 
 The logical total is 157,888 bits, within the 160,000-bit budget, and no flop
 array of 512 bits or more sits outside the wrappers. After rounding to the
-macro shapes, 158,848 bits are in macros, also within 160,000, and 6,544 bits
+macro shapes, 159,936 bits are in macros, also within 160,000, and 4,446 bits
 stay in flops. The budget is judged at the logical size. The macro figure is
 reported against the same limit but not judged, and the flop arrays are not
 SRAM.
 
-Three RAMs round up, each for its own reason:
+Three RAMs round up:
 
 - A working bank word holds the eight LLRs of one 64-bit AXI beat, so it is
   48 bits wide. Two ``fakeram7_64x25`` side by side are the closest fit. The
   register files would need a 64-bit row for every 48-bit word (20,480 bits),
   because a row cannot hold a second word.
 - The extrinsic store packs seven 6-bit words into each 46-bit row of
-  ``fakeregfile_32x46``, which leaves 4 bits a row and 21 rows of the last
-  macro unused. The best power-of-two packing, eight words into a 64-bit row,
-  needs five ``fakeregfile_64x64`` (20,480 bits).
+  ``fakeregfile_32x46``, which leaves 4 bits a row unused. Nine macros hold
+  2,016 words, and the last 72 words sit in flops inside the wrapper. The
+  best power-of-two packing, eight words into a 64-bit row, needs five
+  ``fakeregfile_64x64`` (20,480 bits).
 - A forward-metric word is 80 bits, wider than any register-file row, so it
   spans two 46-bit columns. A narrower word would mean a change to
   ``fol_siso``, which was left as it is.
 
-The working banks were one-read one-write RAMs of five ``fakeregfile_64x64``
-each, and the extrinsic store packed eight words a row in five
-``fakeregfile_64x64``. That mapping held 173,568 bits in macros.
+The job queue fits two ``fakeram_64x20`` with no spare bit, and the macros
+take far less area than 2,560 flops. The other arrays stay in flops because
+no shape takes them within the 64 macro bits that are left: the check map
+would need two ``fakeregfile_32x46`` (2,944 bits), and the decision bank and
+each input buffer one (1,472 bits).
+
+The working banks and the job queue were one-read one-write RAMs, the banks
+on five ``fakeregfile_64x64`` each and the queue in flops, and the extrinsic
+store packed eight words a row in five ``fakeregfile_64x64``. That mapping
+held 173,568 bits in macros and 6,544 bits in flops.
 
 Standard-cell area
 ~~~~~~~~~~~~~~~~~~

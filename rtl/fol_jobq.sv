@@ -97,7 +97,7 @@ module fol_jobq
   logic                                    cur_has_bank_r;
   logic                                    cur_bank_r;
   logic        [ RING_OFF_W-1:0]           ring_page_r;
-  logic        [ AXI_ADDR_W-1:0]           ring_addr_r;
+  logic        [AXI_ADDR_W-13:0]           ring_start_r;
   logic                                    fetch_start;
   logic                                    fetch_done;
   logic                                    fetch_err;
@@ -227,24 +227,24 @@ module fol_jobq
     end
   end
 
-  fol_ram_1r1w #(
+  fol_ram_sp #(
       .DEPTH(DEPTH),
       .WIDTH($bits(qent_t))
   ) u_queue_ram (
-      .i_clk    (i_clk),
-      .i_rd_en  (q_rd_en),
-      .i_rd_addr(q_rd_ptr_r),
-      .o_rd_data(q_rd_data),
-      .i_wr_en  (push),
-      .i_wr_addr(q_wr_ptr_r),
-      .i_wr_data(q_wr_data)
+      .i_clk  (i_clk),
+      .i_en   (push || q_rd_en),
+      .i_we   (push),
+      .i_addr (push ? q_wr_ptr_r : q_rd_ptr_r),
+      .i_wdata(q_wr_data),
+      .o_rdata(q_rd_data)
   );
 
   // ---------------------------------------------------------------------------
   // Queue head and fetch
   // ---------------------------------------------------------------------------
 
-  assign q_rd_en   = (head_r == HEAD_IDLE) && (q_cnt_r != '0) && !i_quiesce;
+  // The queue RAM has one port, so a push holds the head read off a cycle
+  assign q_rd_en   = (head_r == HEAD_IDLE) && (q_cnt_r != '0) && !i_quiesce && !push;
   assign cur_abort = cur_abort_r || abort_hit(i_abort_valid, i_abort_ch, cur_ch_r);
   assign bank_free = !(&bank_busy_r);
   assign bank_pick = bank_busy_r[0];
@@ -296,15 +296,15 @@ module fol_jobq
     end
   end
 
-  // Form the channel's ring address over two cycles
+  // Form the channel's ring page over two cycles, the base being page-aligned
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_page_r <= '0;
-      ring_addr_r <= '0;
+      ring_page_r  <= '0;
+      ring_start_r <= '0;
     end else if (head_r == HEAD_BASE) begin
       ring_page_r <= RING_OFF_W'(cur_ch_r * i_cfg.ring_size);
     end else if (head_r == HEAD_ADDR) begin
-      ring_addr_r <= i_cfg.ring_base + AXI_ADDR_W'({ring_page_r, 12'h000});
+      ring_start_r <= i_cfg.ring_base[AXI_ADDR_W-1:12] + (AXI_ADDR_W - 12)'(ring_page_r);
     end
   end
 
@@ -339,7 +339,7 @@ module fol_jobq
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (fetch_start),
-      .i_ring_addr   (ring_addr_r),
+      .i_ring_addr   ({ring_start_r, 12'h000}),
       .i_ring_beats  ({i_cfg.ring_size, 9'h000}),
       .i_off_beats   (RING_BEATS_W'({cur_r.hdr_off, 2'b00})),
       .i_job_beats   ({cur_r.size, 2'b00}),

@@ -34,7 +34,6 @@ module fol_jobq_fetch
   // Request state
   logic                      busy_r;
   logic                      err_r;
-  logic   [  AXI_ADDR_W-1:0] ring_addr_r;
   logic   [RING_BEATS_W-1:0] ring_beats_r;
   logic   [  AXI_ADDR_W-1:0] addr_r;
   logic   [ JOB_BEATS_W-1:0] left_r;
@@ -97,13 +96,11 @@ module fol_jobq_fetch
   // Advance the ring position one burst at a time
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_addr_r  <= '0;
       ring_beats_r <= '0;
       addr_r       <= '0;
       left_r       <= '0;
       end_left_r   <= '0;
     end else if (i_start) begin
-      ring_addr_r  <= i_ring_addr;
       ring_beats_r <= i_ring_beats;
       addr_r       <= i_ring_addr + AXI_ADDR_W'({i_off_beats, 3'b000});
       left_r       <= i_job_beats;
@@ -111,7 +108,7 @@ module fol_jobq_fetch
     end else if (issue) begin
       left_r <= left_r - JOB_BEATS_W'(len_r);
       if (RING_BEATS_W'(len_r) == end_left_r) begin
-        addr_r     <= ring_addr_r;
+        addr_r     <= i_ring_addr;
         end_left_r <= ring_beats_r;
       end else begin
         addr_r     <= addr_r + AXI_ADDR_W'({len_r, 3'b000});
@@ -224,6 +221,12 @@ module fol_jobq_fetch
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> outst_r != '0)
   else $error("fol_jobq_fetch: read data with no read outstanding");
+
+  a_ring_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && !i_start |-> $stable(
+      i_ring_addr
+  ))
+  else $error("fol_jobq_fetch: ring address changed during a fetch");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r)

@@ -24,6 +24,19 @@ module fol_ram_1r1w #(
   localparam int SHAPE_DEPTH[NUM_SHAPES] = '{128, 32, 64};
   localparam int SHAPE_WIDTH[NUM_SHAPES] = '{64, 46, 64};
 
+  // A last macro row that would hold this many bits or fewer stays in flops
+  localparam int TAIL_MAX_BITS = 512;
+
+  // Lines of the last macro row kept in flops, or zero
+  function automatic int tail_lines(input int shape, input int fold);
+    int lines = (DEPTH + fold - 1) / fold;
+    int left = lines % SHAPE_DEPTH[shape];
+    if (lines >= SHAPE_DEPTH[shape] && left * fold * WIDTH <= TAIL_MAX_BITS) begin
+      return left;
+    end
+    return 0;
+  endfunction
+
   // Pick shape and words per row for the fewest macro bits, then the fewest
   // macros. The macros have a bit write mask, so narrow words are packed
   // several to a row.
@@ -34,7 +47,8 @@ module fol_ram_1r1w #(
     int best_tiles = 0;
     for (int s = 0; s < NUM_SHAPES; s++) begin
       for (int fold = 1; fold == 1 || fold * WIDTH <= SHAPE_WIDTH[s]; fold++) begin
-        int rows = ((DEPTH + fold - 1) / fold + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s];
+        int lines = (DEPTH + fold - 1) / fold - tail_lines(s, fold);
+        int rows = (lines + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s];
         int cols = (WIDTH * fold + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s];
         longint bits = longint'(rows * cols) * SHAPE_DEPTH[s] * SHAPE_WIDTH[s];
         if ((s == 0 && fold == 1) || bits < best_bits ||
@@ -84,9 +98,11 @@ module fol_ram_1r1w #(
     localparam int M_ADDR_W = $clog2(M_DEPTH);
     localparam int LINES = (DEPTH + FOLD - 1) / FOLD;
     localparam int LINE_W = FOLD * WIDTH;
-    localparam int ROWS = (LINES + M_DEPTH - 1) / M_DEPTH;
+    localparam int TAIL = tail_lines(SHAPE, FOLD);
+    localparam int ROWS = (LINES - TAIL + M_DEPTH - 1) / M_DEPTH;
     localparam int COLS = (LINE_W + M_WIDTH - 1) / M_WIDTH;
-    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int ALL_ROWS = (TAIL > 0) ? ROWS + 1 : ROWS;
+    localparam int ROW_W = (ALL_ROWS > 1) ? $clog2(ALL_ROWS) : 1;
     localparam int LINE_ADDR_W = (LINES > 1) ? $clog2(LINES) : 1;
 
     // The line is the address divided by FOLD, taken as a multiply by the
@@ -121,6 +137,7 @@ module fol_ram_1r1w #(
     logic [COLS*M_WIDTH-1:0] wdata_pad;
     logic [COLS*M_WIDTH-1:0] wmask_pad;
     logic [COLS*M_WIDTH-1:0] rdata_pad;
+    logic [COLS*M_WIDTH-1:0] macro_rdata;
     logic [     M_WIDTH-1:0] tile_wdata    [COLS];
     logic [     M_WIDTH-1:0] tile_wmask    [COLS];
     logic [     M_WIDTH-1:0] tile_rdata    [ROWS] [COLS];
@@ -140,7 +157,7 @@ module fol_ram_1r1w #(
     end
     assign macro_rd_addr = M_ADDR_W'({{M_ADDR_W{1'b0}}, rd_line});
     assign macro_wr_addr = M_ADDR_W'({{M_ADDR_W{1'b0}}, wr_line});
-    if (ROWS > 1) begin : g_row
+    if (ALL_ROWS > 1) begin : g_row
       assign rd_row = ROW_W'(rd_line >> M_ADDR_W);
       assign wr_row = ROW_W'(wr_line >> M_ADDR_W);
     end else begin : g_one_row
@@ -171,7 +188,38 @@ module fol_ram_1r1w #(
     for (genvar c = 0; c < COLS; c++) begin : g_col
       assign tile_wdata[c] = wdata_pad[c*M_WIDTH+:M_WIDTH];
       assign tile_wmask[c] = wmask_pad[c*M_WIDTH+:M_WIDTH];
-      assign rdata_pad[c*M_WIDTH+:M_WIDTH] = tile_rdata[rd_row_r][c];
+      assign macro_rdata[c*M_WIDTH+:M_WIDTH] = tile_rdata[rd_row_r][c];
+    end
+
+    // Keep the short last row in flops, with the same lane masks and read
+    // timing as a macro
+    if (TAIL > 0) begin : g_tail
+      localparam int TAIL_ADDR_W = (TAIL > 1) ? $clog2(TAIL) : 1;
+
+      logic [     LINE_W-1:0] tail_mem     [TAIL];
+      logic [     LINE_W-1:0] tail_rdata_r;
+      logic [TAIL_ADDR_W-1:0] tail_rd_addr;
+      logic [TAIL_ADDR_W-1:0] tail_wr_addr;
+
+      assign tail_rd_addr = TAIL_ADDR_W'(macro_rd_addr);
+      assign tail_wr_addr = TAIL_ADDR_W'(macro_wr_addr);
+
+      always_ff @(posedge i_clk) begin
+        if (i_wr_en && (wr_row == ROW_W'(ROWS))) begin
+          tail_mem[tail_wr_addr] <= (tail_mem[tail_wr_addr] & ~wmask_pad[LINE_W-1:0]) |
+              (wdata_pad[LINE_W-1:0] & wmask_pad[LINE_W-1:0]);
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en && (rd_row == ROW_W'(ROWS))) begin
+          tail_rdata_r <= tail_mem[tail_rd_addr];
+        end
+      end
+
+      assign rdata_pad = (rd_row_r == ROW_W'(ROWS)) ? (COLS * M_WIDTH)'(tail_rdata_r) : macro_rdata;
+    end else begin : g_no_tail
+      assign rdata_pad = macro_rdata;
     end
 
     // Hold the row and lane of the last read for the output select

@@ -14,9 +14,9 @@ module fol_ram_sp #(
 );
 
 `ifdef FOL_ASAP7_MACROS
-  // Arrays above this size go to ASAP7 macros in synthesis
+  // Arrays above this size go to ASAP7 macros in synthesis, and so do smaller
+  // ones that a shape tiles with no spare bit
   localparam int FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS;
 
   // Macro shapes, in the order the RAM report searches them
   localparam int NUM_SHAPES = 15;
@@ -72,6 +72,15 @@ module fol_ram_sp #(
     end
     return best;
   endfunction
+
+  function automatic bit exact_fit();
+    int s = best_shape();
+    int rows = (DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s];
+    int cols = (WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s];
+    return rows * cols * SHAPE_DEPTH[s] * SHAPE_WIDTH[s] == DEPTH * WIDTH;
+  endfunction
+
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > FLOP_MAX_BITS || exact_fit();
 
 `else
   localparam bit USE_MACRO = 1'b0;

@@ -11,6 +11,7 @@ import sys
 BUDGET_BITS = 160_000
 FLOP_MAX_BITS = 4_096
 FLOP_ARRAY_LIMIT = 512
+TAIL_MAX_BITS = 512
 WRAPPERS = ("fol_ram_sp", "fol_ram_1r1w")
 
 # Single-port macros (depth, width), no write mask
@@ -49,25 +50,35 @@ def sp_tiling(depth, width):
         bits = rows * cols * mdepth * mwidth
         key = (bits, rows * cols)
         if best is None or key < best[0]:
-            best = (key, name, rows, cols, 1)
+            best = (key, name, rows, cols, 1, 0)
     return best
+
+
+def tail_lines(depth, width, mdepth, fold):
+    """Lines of the last register-file row that the wrapper keeps in flops."""
+    lines = math.ceil(depth / fold)
+    left = lines % mdepth
+    if lines >= mdepth and left * fold * width <= TAIL_MAX_BITS:
+        return left
+    return 0
 
 
 def rf_tiling(depth, width):
     """Pick the register-file shape and words per row with the fewest bits.
 
     Same search order and tie rule as fol_ram_1r1w, so the first of equal
-    choices wins in both.
+    choices wins in both. A last row of TAIL_MAX_BITS or less stays in flops.
     """
     best = None
     for name, (mdepth, mwidth) in RF_SHAPES.items():
         for fold in range(1, max(1, mwidth // width) + 1):
-            rows = math.ceil(math.ceil(depth / fold) / mdepth)
+            tail = tail_lines(depth, width, mdepth, fold)
+            rows = math.ceil((math.ceil(depth / fold) - tail) / mdepth)
             cols = math.ceil(width * fold / mwidth)
             bits = rows * cols * mdepth * mwidth
             key = (bits, rows * cols)
             if best is None or key < best[0]:
-                best = (key, name, rows, cols, fold)
+                best = (key, name, rows, cols, fold, tail * fold * width)
     return best
 
 
@@ -133,19 +144,22 @@ def inventory(netlist):
 
 
 def macro_fit(kind, depth, width):
-    """Return (macro text, macro bits) for one wrapper instance."""
+    """Return (mapping text, macro bits, flop bits) for one wrapper instance."""
     bits = depth * width
-    if bits <= FLOP_MAX_BITS:
-        return "flops", bits
     if kind == "fol_ram_sp":
-        key, name, rows, cols, fold = sp_tiling(depth, width)
+        key, name, rows, cols, fold, tail = sp_tiling(depth, width)
     else:
-        key, name, rows, cols, fold = rf_tiling(depth, width)
-    macro_bits = key[0]
+        key, name, rows, cols, fold, tail = rf_tiling(depth, width)
+    # Small arrays go to macros only where a single-port shape fits exactly
+    exact = kind == "fol_ram_sp" and key[0] == bits
+    if bits <= FLOP_MAX_BITS and not exact:
+        return "flops", 0, bits
     text = f"{rows * cols} x {name}"
     if fold > 1:
         text += f" ({fold} words a row)"
-    return text, macro_bits
+    if tail:
+        text += f" + {tail} flop bits"
+    return text, key[0], tail
 
 
 def report(title, rows, failures, out):
@@ -159,24 +173,22 @@ def report(title, rows, failures, out):
     macro_total = 0
     flop_total = 0
     for unit, path, kind, depth, width, bits in rows:
-        text, macro_bits = macro_fit(kind, depth, width)
+        text, macro_bits, flop_bits = macro_fit(kind, depth, width)
         port = "sp" if kind == "fol_ram_sp" else "1r1w"
         inst = path.removeprefix("fol_top.")
         out.append(f"{unit:<12} {inst:<38} {port:<6} {depth:>6} {width:>6} "
-                   f"{bits:>8} {macro_bits:>10}  {text}")
+                   f"{bits:>8} {macro_bits + flop_bits:>10}  {text}")
         total += bits
         macro_total += macro_bits
-        if text == "flops":
-            flop_total += bits
+        flop_total += flop_bits
     out.append("-" * len(header))
-    out.append(f"{'total':<66} {total:>8} {macro_total:>10}")
-    in_macros = macro_total - flop_total
-    out.append(f"after rounding: {in_macros} bits in macros "
+    out.append(f"{'total':<66} {total:>8} {macro_total + flop_total:>10}")
+    out.append(f"after rounding: {macro_total} bits in macros "
                f"and {flop_total} bits in flops")
     verdict = "PASS" if total <= BUDGET_BITS else "FAIL"
     out.append(f"budget: {total} of {BUDGET_BITS} logical bits, {verdict}")
-    fit = "within" if in_macros <= BUDGET_BITS else "above"
-    out.append(f"macro bits: {in_macros} of {BUDGET_BITS}, {fit} the budget "
+    fit = "within" if macro_total <= BUDGET_BITS else "above"
+    out.append(f"macro bits: {macro_total} of {BUDGET_BITS}, {fit} the budget "
                "(reported, not judged)")
     if failures:
         for unit, path, depth, width, bits in failures:

@@ -173,7 +173,7 @@ module jobq_once_fv
   assign at_ord = at_dec + SEQ_W'(dec_in);
   assign at_head = at_ord + SEQ_W'(u_jobq.ord_cnt_r);
   assign at_queue = at_head + SEQ_W'(head_in);
-  assign read_entry = u_jobq.u_queue_ram.g_flops.rd_data_r;
+  assign read_entry = u_jobq.u_queue_ram.g_flops.rdata_r;
 
 `ifndef FOL_BMC
   l_states :

@@ -20,6 +20,7 @@ CASES = {
     "ext": ("fol_ram_1r1w", 2088, 6),
     "alpha": ("fol_ram_1r1w", 64, 80),
     "fold8": ("fol_ram_1r1w", 1024, 8),
+    "queue": ("fol_ram_sp", 64, 40),
     "bank": ("fol_ram_sp", 294, 48),
     "ring": ("fol_ram_sp", 128, 80),
     "stage": ("fol_ram_sp", 256, 96),
@@ -31,10 +32,10 @@ CYCLES = 6000
 
 def expected_mapping(kind, depth, width):
     if kind == "fol_ram_sp":
-        _, name, rows, cols, fold = ram_report.sp_tiling(depth, width)
+        _, name, rows, cols, fold, tail = ram_report.sp_tiling(depth, width)
     else:
-        _, name, rows, cols, fold = ram_report.rf_tiling(depth, width)
-    return name, rows, cols, fold
+        _, name, rows, cols, fold, tail = ram_report.rf_tiling(depth, width)
+    return name, rows, cols, fold, tail
 
 
 def check_tiles(dut, name, rows, cols):
@@ -52,10 +53,12 @@ def check_tiles(dut, name, rows, cols):
 async def ram_random(dut):
     """Random reads and writes, read data checked on every cycle."""
     kind, depth, width = CASES[os.environ["FOL_RAM_CASE"]]
-    name, rows, cols, fold = expected_mapping(kind, depth, width)
-    dut._log.info("%s %d x %d: %d x %s, %d words a row", kind, depth, width, rows * cols, name,
-                  fold)
+    name, rows, cols, fold, tail = expected_mapping(kind, depth, width)
+    dut._log.info("%s %d x %d: %d x %s, %d words a row, %d bits in flops", kind, depth, width,
+                  rows * cols, name, fold, tail)
     check_tiles(dut, name, rows, cols)
+    if tail:
+        getattr(dut.g_macro, "g_tail")
 
     cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
     rng = random.Random(depth * 1000 + width)
