@@ -184,7 +184,7 @@ module fol_jobq_fetch
     end
   end
 
-  assign o_hdr = {hdr_r[3], hdr_r[2], hdr_r[1], hdr_r[0]};
+  assign o_hdr = {hdr_r[3], hdr_r[2], hdr_r[1], hdr_r[0]} & HDR_READ_MASK;
 
   // Store the low six bits of each symbol byte
   assign sym_word = beat_r - JOB_BEATS_W'(HDR_BEATS);

@@ -58,6 +58,26 @@ package fol_jobq_pkg;
     status_e          status;
   } ord_tok_t;
 
+  // Header bits that fol_jobq reads. The fetch passes on only these, so the
+  // flops of the other header bits have no load and are removed.
+  localparam hdr_t HDR_READ_MASK = '{
+      timing: '1,
+      freq: '1,
+      isi_w: '1,
+      snr: '1,
+      pilot_pat: '1,
+      f2: '1,
+      f1: '1,
+      gen1: 8'(2 ** GEN_W - 1),
+      gen0: 8'(2 ** GEN_W - 1),
+      iter_state: 8'h3F,
+      p: 8'h1F,
+      d: '1,
+      k: '1,
+      num_syms: '1,
+      default: '0
+  };
+
   // Header fields to decoder and result fields. The flags, channel, sequence,
   // lead length, LLR scale and reserved bytes are not used by the decoder.
   /* verilator lint_off UNUSEDSIGNAL */
