@@ -47,7 +47,7 @@ elab-lean:
 	  hierarchy -check -top fol_top; proc; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
-.PHONY: ram-report synth synth-lean synth-yosys mutants
+.PHONY: ram-report synth synth-lean synth-yosys synth-unit mutants
 
 # Generic Yosys synthesis of the lean build, run in CI beside the tests
 synth-lean:
@@ -56,6 +56,14 @@ synth-lean:
 synth-yosys:
 	bash syn/yosys_synth.sh default
 	bash syn/yosys_synth.sh lean
+
+# ASAP7 synthesis of one unit as its own top, for area by unit
+UNIT ?=
+UNIT_BUILD ?= default
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: FAIL, name the unit with UNIT=<module>"; exit 1; }
+	bash syn/synth_unit.sh $(UNIT) $(UNIT_BUILD)
 
 ram-report:
 	@mkdir -p $(BUILD)/synth
