@@ -51,23 +51,22 @@ module fol_regs_prof
   logic                                        event_r;
   logic                                        event_nxt;
   logic                                        req_target;
-  logic    [      HOLD_W-1:0]                  acq_cnt;
-  logic    [      HOLD_W-1:0]                  rel_cnt;
-  logic                                        same_cnt;
 
-  // Count holders per profile and copy. At most one capture and one release
-  // arrive per cycle, so one incrementer and one decrementer serve all counts.
-  assign acq_cnt  = hold_r[i_hold_acq_prof][i_hold_acq_copy] + 1'b1;
-  assign rel_cnt  = hold_r[i_hold_rel_prof][i_hold_rel_copy] - 1'b1;
-  assign same_cnt = (i_hold_acq_prof == i_hold_rel_prof) && (i_hold_acq_copy == i_hold_rel_copy);
-
+  // Count holders per profile and copy
   always_comb begin
     hold_nxt = hold_r;
-    if (i_hold_acq_valid && !(i_hold_rel_valid && same_cnt)) begin
-      hold_nxt[i_hold_acq_prof][i_hold_acq_copy] = acq_cnt;
-    end
-    if (i_hold_rel_valid && !(i_hold_acq_valid && same_cnt)) begin
-      hold_nxt[i_hold_rel_prof][i_hold_rel_copy] = rel_cnt;
+    for (int p = 0; p < NUM_PROFILES; p++) begin
+      for (int c = 0; c < 2; c++) begin
+        logic acq;
+        logic rel;
+        acq = i_hold_acq_valid && i_hold_acq_prof == PROF_W'(p) && i_hold_acq_copy == c[0];
+        rel = i_hold_rel_valid && i_hold_rel_prof == PROF_W'(p) && i_hold_rel_copy == c[0];
+        if (acq && !rel) begin
+          hold_nxt[p][c] = hold_r[p][c] + 1'b1;
+        end else if (rel && !acq) begin
+          hold_nxt[p][c] = hold_r[p][c] - 1'b1;
+        end
+      end
     end
   end
 
