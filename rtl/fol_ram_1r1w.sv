@@ -139,7 +139,7 @@ module fol_ram_1r1w #(
     logic [COLS*M_WIDTH-1:0] rdata_pad;
     logic [COLS*M_WIDTH-1:0] macro_rdata;
     logic [     M_WIDTH-1:0] tile_wdata    [COLS];
-    logic [     M_WIDTH-1:0] tile_wmask    [COLS];
+    logic [     M_WIDTH-1:0] tile_wmask    [ROWS] [COLS];
     logic [     M_WIDTH-1:0] tile_rdata    [ROWS] [COLS];
     logic [       WIDTH-1:0] lane_data     [FOLD];
 
@@ -187,8 +187,20 @@ module fol_ram_1r1w #(
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       assign tile_wdata[c] = wdata_pad[c*M_WIDTH+:M_WIDTH];
-      assign tile_wmask[c] = wmask_pad[c*M_WIDTH+:M_WIDTH];
       assign macro_rdata[c*M_WIDTH+:M_WIDTH] = tile_rdata[rd_row_r][c];
+    end
+
+    // Gate every macro's lane mask with its own row enable. Each mask pin then
+    // has a driver of its own, because synthesis does not see the macro pin
+    // load and would leave one lane select driving every row unbuffered.
+    for (genvar r = 0; r < ROWS; r++) begin : g_mask_row
+      for (genvar c = 0; c < COLS; c++) begin : g_mask_col
+        if (FOLD > 1) begin : g_gated
+          assign tile_wmask[r][c] = wmask_pad[c*M_WIDTH+:M_WIDTH] & {M_WIDTH{tile_wen[r]}};
+        end else begin : g_fixed
+          assign tile_wmask[r][c] = wmask_pad[c*M_WIDTH+:M_WIDTH];
+        end
+      end
     end
 
     // Keep the short last row in flops, with the same lane masks and read
@@ -256,7 +268,7 @@ module fol_ram_1r1w #(
               .wen_in   (tile_wen[r]),
               .waddr_in (macro_wr_addr),
               .wdata_in (tile_wdata[c]),
-              .wmask_in (tile_wmask[c])
+              .wmask_in (tile_wmask[r][c])
           );
         end else if (SHAPE == 1) begin : g_fakeregfile_32x46
           fakeregfile_32x46 u_macro (
@@ -268,7 +280,7 @@ module fol_ram_1r1w #(
               .wen_in   (tile_wen[r]),
               .waddr_in (macro_wr_addr),
               .wdata_in (tile_wdata[c]),
-              .wmask_in (tile_wmask[c])
+              .wmask_in (tile_wmask[r][c])
           );
         end else if (SHAPE == 2) begin : g_fakeregfile_64x64
           fakeregfile_64x64 u_macro (
@@ -280,7 +292,7 @@ module fol_ram_1r1w #(
               .wen_in   (tile_wen[r]),
               .waddr_in (macro_wr_addr),
               .wdata_in (tile_wdata[c]),
-              .wmask_in (tile_wmask[c])
+              .wmask_in (tile_wmask[r][c])
           );
         end
       end
