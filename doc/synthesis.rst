@@ -23,12 +23,21 @@ with the ASAP7 platform, named by ``FLOW_HOME``.
    make ram-report                  # RAM inventory only, about 30 s
    make synth                       # inventory, then both builds
    make synth FOL_BUILDS=default    # inventory, then one build
+   make synth-unit UNIT=fol_jobq    # one unit as its own top
+   make synth-unit UNIT=fol_regs UNIT_BUILD=lean
 
 The two builds are synthesized side by side. Each takes 15 to 17 minutes and
 about 1 GB on one core, most of it in ABC technology mapping. The whole
 design is synthesized in one run, because at about 290,000 cells it is still
 quick enough on an 8-core machine. Every file below is written to
 ``build/synth/``.
+
+``make synth-unit`` runs the same flow settings on one unit, with the unit
+as the top and the lean parameters passed only to the units that have them.
+It takes 5 to 10 minutes for a unit of about 30,000 cells and writes the
+cell count, flop count, standard-cell and macro area and the worst setup
+slack to ``build/synth_unit/<unit>_<build>/area.txt``. The unit's ports get
+the same input and output delays as the block's ports.
 
 .. list-table::
    :header-rows: 1
@@ -91,10 +100,11 @@ wrapper of 4,096 bits or less stays in flops.
 
 ``syn/ram_report.py`` searches the shapes in the same order with the same
 tie rule, so its mapping column is what the flow instantiates. The wrapper
-test (``dv/tests/ram``) checks that for every wrapper size of the design and
-one power-of-two packing. It elaborates the mapped wrapper on macro models
-written for the test, finds the expected macro in every tile, and compares
-random reads and writes with a Python memory on every cycle.
+test (``dv/tests/ram``) checks that for every mapped wrapper size of the
+design and one power-of-two packing. It elaborates the mapped wrapper on
+macro models written for the test, finds the expected macro in every tile
+and the flop tail where the report expects one, and compares random reads
+and writes with a Python memory on every cycle.
 
 Note the following about the mapped wrappers, because the behavioral model
 cannot show them:
@@ -111,6 +121,11 @@ cannot show them:
 - The divider of a packed register file lies in the read and write address
   paths. In the extrinsic store it is a 12-bit multiply by 4,682 (seven words
   a row).
+- The macro libraries give every input pin 25 fF, which synthesis does not
+  see when it buffers. The lane mask of a packed register file is therefore
+  gated with each macro row's write enable, so that every mask pin has a
+  driver of its own. Without it, one lane select drove 54 mask pins of the
+  extrinsic store and the unit missed 320 MHz by 643 ps before placement.
 - The gate-level test of the synthesized netlist, which belongs to the layout
   sign-off, has not been run.
 
@@ -295,7 +310,10 @@ Standard-cell area
 
 Measured by ``make synth`` on both builds. Areas are in µm² from the cell
 footprints. Macro area is the macros' own footprint and is the same in both
-builds.
+builds. This run predates the RAM mapping of the inventory above and the
+cuts of the area review below. ``make synth`` has not been run since, so
+the figures of fol_jobq and fol_ilv are those of the older RTL, and their
+current figures are in the unit table below.
 
 .. list-table::
    :header-rows: 1
@@ -487,6 +505,233 @@ path ends at the lane mask of the extrinsic store, which one gate drives into
 many macro pins. Its fanout is buffered only at placement, so that slack is
 pessimistic.
 
+Area by unit
+~~~~~~~~~~~~
+
+Measured by ``make synth-unit`` on each unit, on the RTL before the RAM
+mapping of the inventory above and the changes of the area review below,
+and on the current RTL. Cell counts and areas are of standard cells, and
+macro area is the macros' own footprint. fol_jobq, fol_spill and fol_ilv
+take no build parameter and contain no fade logic, so one run stands for
+both builds. fol_regs is unchanged, and the lean run of fol_siso was not
+repeated, so their after columns repeat the before runs. The RTL of
+fol_siso is unchanged too, but its two default runs differ by 615 cells
+(70 µm²), all in ``u_dp.u_out``. That is the spread between runs of the
+flow, so smaller differences in this table are not significant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 9 11 11 12 12 11 11 11
+
+   * - Unit
+     - Build
+     - Cells before
+     - Cells after
+     - Cell area before (µm²)
+     - Cell area after (µm²)
+     - Macro area before (µm²)
+     - Macro area after (µm²)
+     - Slack after (ps)
+   * - fol_regs
+     - default
+     - 33,415
+     - 33,415
+     - 4,262.0
+     - 4,262.0
+     - 0.0
+     - 0.0
+     - 1,619.2
+   * - fol_regs
+     - lean
+     - 33,208
+     - 33,208
+     - 4,239.0
+     - 4,239.0
+     - 0.0
+     - 0.0
+     - 1,659.8
+   * - fol_jobq
+     - both
+     - 24,978
+     - 11,140
+     - 3,475.3
+     - 1,508.7
+     - 2,340.8
+     - 1,692.4
+     - 1,056.6
+   * - fol_spill
+     - both
+     - 24,480
+     - 24,480
+     - 3,122.9
+     - 3,122.9
+     - 1,530.0
+     - 1,530.0
+     - 1,471.5
+   * - fol_siso
+     - default
+     - 37,431
+     - 36,816
+     - 4,656.1
+     - 4,585.8
+     - 817.2
+     - 817.2
+     - 1,161.8
+   * - fol_siso
+     - lean
+     - 35,804
+     - 35,804
+     - 4,471.9
+     - 4,471.9
+     - 817.2
+     - 817.2
+     - 1,208.1
+   * - fol_ilv
+     - both
+     - 25,104
+     - 29,541
+     - 3,283.0
+     - 3,846.1
+     - 1,170.4
+     - 919.3
+     - 815.4
+   * - Total
+     - default
+     - 145,408
+     - 135,392
+     - 18,799.3
+     - 17,325.5
+     - 5,858.4
+     - 4,958.9
+     -
+
+Over the five units, cell area falls by 1,473.8 µm² (7.8%) and macro area by
+899.5 µm². The job queue gives the whole saving: fol_jobq loses 1,966.6 µm²
+of cells and 648.4 µm² of macros, while fol_ilv gains 563.1 µm² of cells for
+the flop tail, the address divider and the mask gates, and loses 251.1 µm²
+of macros.
+
+Area review
+~~~~~~~~~~~
+
+Each unit was reviewed against what it must store and compute. The cell
+breakdowns below come from the Yosys statistics of the runs above
+(``synth_stat.txt`` in each run's ORFS reports). In these runs every flop
+maps to ``DFFHQx4`` (0.364 µm²), and a flop array costs 5 to 7 cells and
+0.7 to 0.85 µm² a bit with its write decode and read multiplexer, against
+0.05 to 0.07 µm² a bit in a macro. The macros now hold 159,936 of the
+160,000 bits, so no further array can move into macros without a cut
+elsewhere.
+
+fol_jobq
+   The 64-entry queue held 2,560 flops (13,408 cells, 1,890 µm², over half
+   the unit's cell area). It is now a single-port RAM on two
+   ``fakeram_64x20``, and a push holds the head read off for one cycle. The
+   working banks are single-port too. The fetch no longer keeps its own
+   copy of the ring start, the ring start is added as a page number, and the
+   header beats keep only the bits that ``fol_jobq`` reads (``HDR_READ_MASK``),
+   so 91 header flops have no load and are removed. What remains is required:
+   the channel of every queued entry in flops (448 bits and 64 comparators,
+   so that an abort marks every entry in one cycle), the two bank job
+   records, the order queue and the result register.
+
+fol_regs
+   The unit holds 4,790 flops (about 1,750 µm² of 4,262), and nearly all of
+   them are software state that the register map or the front-end ports
+   need: sixteen profile copies and the shadow (2,244 bits), the acquisition
+   reference (512), the channel profile selects (384), the channel enables,
+   overflow flags and reset strobes (3 × 128), the matched-filter
+   coefficients (192), thirteen 32-bit and two 48-bit counters, and the
+   holder counts. The rest is the APB read multiplexer over about 4,000
+   bits of state and the write decode, so no cut was made. Sharing one
+   incrementer and one decrementer among the sixteen holder counts, since at
+   most one capture and one release arrive in a cycle, made
+   ``fol_regs_prof`` 692 cells (42.7 µm²) larger than sixteen 8-bit
+   counters with their own adders, because of the two 16:1 count selects
+   and the write steering, and was not kept. The event counters keep their own incrementers, because the
+   register map counts every event in its own cycle, including the cycle of
+   a clearing write.
+
+fol_spill
+   No cut was made. The unit holds the front-end token for one slot (704
+   flops, the 512-bit context record included), because fol_ingress
+   writes the record back in the slot after fol_spill. It also holds the
+   profile fields of the burst, two header buffers (2 × 231 bits), the
+   16-entry write queue and the 8-entry response tracker, and the spill
+   error flag of every channel (128 bits). The staging and ring-state RAMs
+   are macros with no spare bit.
+
+fol_ilv
+   The check map (2,112 × 1) and the decision bank (130 × 8) are flop arrays
+   of 13,972 and 5,682 cells (1,800 and 790 µm²), about 80% of the unit's
+   cell area. The extrinsic store now keeps its last 72 words in 462 flops
+   so that the job queue fits the macro budget, which adds cells here and
+   removes many more in fol_jobq. The read and write QPP generators run in
+   different directions at once and cannot share their adders.
+
+fol_siso
+   Reviewed on paper and in synthesis only, because its RTL is not changed in
+   this round. The eight ACS units take 616 µm², which is what the trellis
+   needs. The output stage (``u_dp.u_out``, 12,098 cells, 1,480 µm²) has one
+   pipeline for inner steps and one for outer steps, and only one of them
+   works in a half-iteration. The two input buffers (2 × 32 × 13) are flop
+   arrays of 634 µm² together, and the forward-metric RAMs round 10,240 bits
+   up to 11,776 because an 80-bit word spans two 46-bit columns. The max*
+   correction costs 1,627 cells (184.2 µm²), the difference between the
+   default and the lean build.
+
+Next steps
+~~~~~~~~~~
+
+The following cuts were left out of this round, either because they change
+``cfg_t``, ``prof_t``, the front-end ports or the context record, which are
+being redesigned, or because they need a proof or a review of their own.
+The savings are estimates from the unit breakdowns, not measurements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Change
+     - Estimated saving
+   * - fol_ilv
+     - Replace the check map with an arithmetic test of the coefficients.
+       Every accepted N is a multiple of 8, and then the polynomial is a
+       bijection exactly when f1 is coprime to N and f2 is divisible by
+       every prime factor of N. A GCD and a few modular steps can test that
+       in some tens of cycles. The bijection proof and the checker tests
+       would be redone against it.
+     - 1,700 µm² of 3,283 in fol_ilv, 2,112 logical bits
+   * - fol_regs and the front end
+     - Read the profile copies once per slot from a 16 × 132 RAM instead
+       of the 16:1 selects of up to 132 bits in fol_acq, fol_fade, fol_mf
+       and fol_spill. In flops the copies cost the same, and three
+       ``fakeram_32x46`` would take 4,416 macro bits that the budget does
+       not have, so the saving is in the selects.
+     - up to 150 µm² a consumer, about 500 µm² in all
+   * - fol_regs and fol_acq
+     - Read the channel profile select once per slot from a 128 × 3 RAM in
+       the slot pipeline, instead of a 128:1 select in fol_acq. The
+       acquisition reference is read in parallel by the correlator and must
+       stay in flops.
+     - about 50 µm²
+   * - fol_spill and fol_ingress
+     - Let fol_ingress write the context record back from the token that
+       leaves fol_mf, one slot earlier, so that fol_spill keeps only the
+       token fields it reads. This changes the hazard window of the slot
+       pipeline.
+     - about 600 flops, 250 µm²
+   * - fol_siso
+     - Run inner and outer output steps through one set of adders and
+       maximum trees in ``u_out``, since the two halves never overlap.
+     - 300 to 500 µm² of 1,480 in ``u_out``
+   * - fol_jobq
+     - Narrow the queue's ring offset to 15 bits, since an offset is always
+       below the largest ring of 32,768 units. The queue is a macro, so this
+       saves no area unless the entry drops to one 20-bit macro column.
+     - none in area
+
 What was not run
 ----------------
 
@@ -499,3 +744,8 @@ The following checks belong to later stages and were not run by
 - maximum transition and capacitance checks, which need the buffering that
   placement adds
 - gate-level simulation of the synthesized netlist
+
+``make synth`` itself has not been run on the current RTL, so the whole-block
+area and timing tables above are those of the older RTL. ``make synth-unit``
+times a unit with its ports at the block's port delays, not at the delays
+of the units it connects to.
