@@ -3,7 +3,9 @@
 module fol_spill_ring
   import fol_pkg::*;
   import fol_spill_pkg::*;
-(
+#(
+    parameter int CHANNELS = NUM_CH
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic        [RING_OFF_W-1:0] i_ring_units,
@@ -73,7 +75,7 @@ module fol_spill_ring
   job_state_e                 job_state_r;
   job_entry_t                 job_r;
   logic                       job_direct;
-  logic        [  NUM_CH-1:0] occupied_r;
+  logic        [CHANNELS-1:0] occupied_r;
   adm_state_e                 adm_state_r;
   job_entry_t                 adm_r;
   logic        [    CH_W-1:0] adm_rr_r;
@@ -108,7 +110,7 @@ module fol_spill_ring
       init_r  <= 1'b0;
     end else if (!init_r) begin
       sweep_r <= sweep_r + 1'b1;
-      if (sweep_r == SWEEP_W'(NUM_CH - 1)) begin
+      if (sweep_r == SWEEP_W'(CHANNELS - 1)) begin
         init_r <= 1'b1;
       end
     end
@@ -188,17 +190,17 @@ module fol_spill_ring
 
   // Admit pending slots round-robin after the last one admitted
   always_comb begin
-    logic [NUM_CH-1:0] upper;
+    logic [CHANNELS-1:0] upper;
     adm_pick = '0;
-    for (int i = NUM_CH - 1; i >= 0; i--) begin
+    for (int i = CHANNELS - 1; i >= 0; i--) begin
       upper[i] = occupied_r[i] && (CH_W'(i) > adm_rr_r);
     end
-    for (int i = NUM_CH - 1; i >= 0; i--) begin
+    for (int i = CHANNELS - 1; i >= 0; i--) begin
       if (occupied_r[i]) begin
         adm_pick = CH_W'(i);
       end
     end
-    for (int i = NUM_CH - 1; i >= 0; i--) begin
+    for (int i = CHANNELS - 1; i >= 0; i--) begin
       if (upper[i]) begin
         adm_pick = CH_W'(i);
       end
@@ -209,7 +211,7 @@ module fol_spill_ring
     if (!i_rst_n) begin
       adm_state_r <= ADM_IDLE;
       adm_r       <= '0;
-      adm_rr_r    <= CH_W'(NUM_CH - 1);
+      adm_rr_r    <= CH_W'(CHANNELS - 1);
       occupied_r  <= '0;
     end else begin
       if (i_abort_valid && adm_r.ch == i_abort_ch) begin
@@ -402,13 +404,13 @@ module fol_spill_ring
   assign ring_rd = ring_state_t'(ring_rdata);
 
   fol_ram_sp #(
-      .DEPTH(NUM_CH),
+      .DEPTH(CHANNELS),
       .WIDTH(RING_W)
   ) u_ring_ram (
       .i_clk  (i_clk),
       .i_en   (ring_en),
       .i_we   (ring_we),
-      .i_addr (ring_addr),
+      .i_addr (ring_addr[$clog2(CHANNELS)-1:0]),
       .i_wdata(ring_wdata),
       .o_rdata(ring_rdata)
   );

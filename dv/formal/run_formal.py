@@ -65,6 +65,8 @@ def prove(sby, task, build):
         reach = f"proved (unbounded, k-induction depth {depth})"
     elif verdict == "PASS" and mode == "bmc":
         reach = f"bounded, no failure to depth {depth}"
+    elif verdict == "PASS" and mode == "cover":
+        reach = f"every cover reached within depth {depth}"
     elif verdict == "PASS":
         reach = f"{mode}, depth {depth}"
     else:

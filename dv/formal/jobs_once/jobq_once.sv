@@ -4,7 +4,7 @@ module jobq_once_fv
   import fol_pkg::*;
   import fol_jobq_pkg::*;
 #(
-    parameter int DEPTH = 2,
+    parameter int DEPTH = 4,
     parameter int STEP_LIMIT = 6
 ) (
     input logic                         i_clk,
@@ -52,6 +52,10 @@ module jobq_once_fv
   qent_t                   read_entry;
   logic                    push;
   logic                    take;
+  logic       [ SEQ_W-1:0] loaded_cnt;
+  logic                    pick_open;
+  logic                    pick_abort_r;
+  logic                    pick_queued;
 
   // Unused outputs of the unit
   /* verilator lint_off UNUSEDSIGNAL */
@@ -159,6 +163,28 @@ module jobq_once_fv
   assert property (@(posedge i_clk) !i_rst_n || !res_valid || res_cnt_r != i_pick ||
                    res.ch == pick_ch_r);
 
+  // Note whether the picked entry's channel was aborted from its arrival up to
+  // the cycle its result is loaded, both included
+  assign loaded_cnt = res_cnt_r + SEQ_W'(res_valid);
+  assign pick_open  = pick_seen_r && (i_pick - loaded_cnt < push_cnt_r - loaded_cnt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_abort_r <= 1'b0;
+    end else if (push && push_cnt_r == i_pick) begin
+      pick_abort_r <= i_job.aborted || (i_abort_valid && i_abort_ch == i_job.ch);
+    end else if (take && res_cnt_r == i_pick) begin
+      pick_abort_r <= 1'b0;
+    end else if (pick_open && i_abort_valid && i_abort_ch == pick_ch_r) begin
+      pick_abort_r <= 1'b1;
+    end
+  end
+
+  // Check that the result is aborted exactly when its channel was
+  a_abort :
+  assert property (@(posedge i_clk) !i_rst_n || !res_valid || res_cnt_r != i_pick ||
+                   (res.status == STATUS_ABORTED) == pick_abort_r);
+
   // Induction lemmas: the jobs held in each stage are numbered in order,
   // the oldest in the result register and the newest in the queue
   localparam logic [3:0] HEAD_IDLE = 4'd0;
@@ -174,6 +200,7 @@ module jobq_once_fv
   assign at_head = at_ord + SEQ_W'(u_jobq.ord_cnt_r);
   assign at_queue = at_head + SEQ_W'(head_in);
   assign read_entry = u_jobq.u_queue_ram.g_flops.rd_data_r;
+  assign pick_queued = (i_pick - at_queue) < SEQ_W'(u_jobq.q_cnt_r);
 
 `ifndef FOL_BMC
   l_states :
@@ -240,6 +267,74 @@ module jobq_once_fv
   l_unseen :
   assert property (@(posedge i_clk) !i_rst_n || pick_seen_r ||
                    (i_pick - at_res >= push_cnt_r - at_res));
+
+  // Abort lemmas: each stage that holds the picked entry carries its abort
+  l_abort_open :
+  assert property (@(posedge i_clk) !i_rst_n || !pick_abort_r ||
+                   (pick_seen_r && i_pick - at_res < push_cnt_r - at_res));
+
+  l_res_abort :
+  assert property (@(posedge i_clk) !i_rst_n || !res_in || at_res != i_pick ||
+                   (u_jobq.res_r.status == STATUS_ABORTED) == pick_abort_r);
+
+  l_dec_abort :
+  assert property (@(posedge i_clk) !i_rst_n || !dec_in || at_dec != i_pick ||
+                   u_jobq.dec_abort_r == pick_abort_r);
+
+  l_head_abort :
+  assert property (@(posedge i_clk) !i_rst_n || !head_in || at_head != i_pick ||
+                   u_jobq.cur_abort_r == pick_abort_r);
+
+  for (genvar k = 0; k < 4; k++) begin : g_ord_abort
+    logic [1:0] pos;
+    assign pos = 2'(k) - u_jobq.ord_rd_ptr_r;
+    l_ord_abort :
+    assert property (@(posedge i_clk) !i_rst_n || 3'(pos) >= u_jobq.ord_cnt_r ||
+                     at_ord + SEQ_W'(pos) != i_pick ||
+                     (u_jobq.ord_abort_r[k] ||
+                      (!u_jobq.ord_r[k].in_bank && u_jobq.ord_r[k].status == STATUS_ABORTED)) ==
+                     pick_abort_r);
+  end
+
+  for (genvar k = 0; k < DEPTH; k++) begin : g_queue_abort
+    logic [$clog2(DEPTH)-1:0] pos;
+    assign pos = $clog2(DEPTH)'(k) - u_jobq.q_rd_ptr_r;
+    l_queue_abort :
+    assert property (@(posedge i_clk) !i_rst_n || ($clog2(
+        DEPTH
+    ) + 1)'(pos) >= u_jobq.q_cnt_r || at_queue + SEQ_W'(pos) != i_pick ||
+        u_jobq.q_abort_r[k] == pick_abort_r);
+
+    l_read_abort :
+    assert property (@(posedge i_clk) !i_rst_n || u_jobq.head_r != HEAD_READ ||
+                     u_jobq.q_rd_ptr_r != $clog2(
+        DEPTH
+    )'(k) || at_queue != i_pick || u_jobq.q_abort_r[k] == pick_abort_r);
+  end
+`endif
+
+`ifdef FOL_COVER
+  logic pick_full_abort_r;
+
+  // Remember an abort of the picked entry's channel while the queue is full
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_full_abort_r <= 1'b0;
+    end else if (!job_ready && pick_queued && i_abort_valid && i_abort_ch == pick_ch_r) begin
+      pick_full_abort_r <= 1'b1;
+    end
+  end
+
+  c_full :
+  cover property (@(posedge i_clk) i_rst_n && !job_ready && i_job_valid);
+
+  c_abort_full :
+  cover property (@(posedge i_clk) i_rst_n && !job_ready && pick_queued && i_abort_valid &&
+                  i_abort_ch == pick_ch_r);
+
+  c_abort_full_result :
+  cover property (@(posedge i_clk) i_rst_n && pick_full_abort_r && res_valid &&
+                  res_cnt_r == i_pick && res.status == STATUS_ABORTED);
 `endif
 
 `ifdef FOL_LIVE

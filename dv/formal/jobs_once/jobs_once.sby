@@ -6,6 +6,11 @@ jobq_bmc
 out_bmc
 metrics_bmc
 jobq_live
+jobq_cover
+spill
+spill_bmc
+spill_cover
+dp_range_bmc
 
 [options]
 jobq: mode prove
@@ -22,6 +27,16 @@ metrics_bmc: mode bmc
 metrics_bmc: depth 3
 jobq_live: mode bmc
 jobq_live: depth 24
+jobq_cover: mode cover
+jobq_cover: depth 30
+spill: mode prove
+spill: depth 4
+spill_bmc: mode bmc
+spill_bmc: depth 12
+spill_cover: mode cover
+spill_cover: depth 30
+dp_range_bmc: mode bmc
+dp_range_bmc: depth 6
 
 [engines]
 jobq: smtbmc bitwuzla
@@ -31,14 +46,21 @@ jobq_bmc: smtbmc bitwuzla
 out_bmc: smtbmc yices
 metrics_bmc: smtbmc yices
 jobq_live: abc bmc3
+jobq_cover: smtbmc bitwuzla
+spill: smtbmc yices
+spill_bmc: smtbmc yices
+spill_cover: smtbmc yices
+dp_range_bmc: smtbmc yices
 
 [script]
 jobq: read_slang -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
-jobq_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
-jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
+jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
 jobq: prep -top jobq_once_fv
 jobq_bmc: prep -top jobq_once_fv
 jobq_live: prep -top jobq_once_fv
+jobq_cover: read_slang -D FOL_BMC -D FOL_COVER -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq_cover: prep -top jobq_once_fv
 out: read_slang -D SYNTHESIS fol_pkg.sv fol_regs_pkg.sv fol_out_pkg.sv fol_out.sv out_once.sv --top out_once_fv
 out_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_regs_pkg.sv fol_out_pkg.sv fol_out.sv out_once.sv --top out_once_fv
 out: prep -top out_once_fv
@@ -47,27 +69,41 @@ metrics: read_slang fol_pkg.sv fol_siso_pkg.sv fol_siso_acs.sv acs_range.sv --to
 metrics_bmc: read_slang -D FOL_BMC fol_pkg.sv fol_siso_pkg.sv fol_siso_acs.sv acs_range.sv --top acs_range_fv
 metrics: prep -top acs_range_fv
 metrics_bmc: prep -top acs_range_fv
+spill: read_slang -D SYNTHESIS fol_pkg.sv fol_spill_pkg.sv fol_ram_sp.sv fol_spill_ring.sv spill_once.sv --top spill_once_fv
+spill_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_spill_pkg.sv fol_ram_sp.sv fol_spill_ring.sv spill_once.sv --top spill_once_fv
+spill_cover: read_slang -D FOL_BMC -D FOL_COVER -D SYNTHESIS fol_pkg.sv fol_spill_pkg.sv fol_ram_sp.sv fol_spill_ring.sv spill_once.sv --top spill_once_fv
+spill: prep -top spill_once_fv
+spill_bmc: prep -top spill_once_fv
+spill_cover: prep -top spill_once_fv
+dp_range_bmc: read_slang -D SYNTHESIS fol_pkg.sv fol_siso_pkg.sv fol_siso_acs.sv fol_siso_out.sv fol_siso_dp.sv dp_range.sv --top dp_range_fv
+dp_range_bmc: prep -top dp_range_fv
 setundef -zero -init
 
 [files]
 jobq: ../../../rtl/fol_pkg.sv
 jobq_bmc: ../../../rtl/fol_pkg.sv
 jobq_live: ../../../rtl/fol_pkg.sv
+jobq_cover: ../../../rtl/fol_pkg.sv
 jobq: ../../../rtl/fol_jobq_pkg.sv
 jobq_bmc: ../../../rtl/fol_jobq_pkg.sv
 jobq_live: ../../../rtl/fol_jobq_pkg.sv
+jobq_cover: ../../../rtl/fol_jobq_pkg.sv
 jobq: ../../../rtl/fol_ram_1r1w.sv
 jobq_bmc: ../../../rtl/fol_ram_1r1w.sv
 jobq_live: ../../../rtl/fol_ram_1r1w.sv
+jobq_cover: ../../../rtl/fol_ram_1r1w.sv
 jobq: ../../../rtl/fol_jobq_fetch.sv
 jobq_bmc: ../../../rtl/fol_jobq_fetch.sv
 jobq_live: ../../../rtl/fol_jobq_fetch.sv
+jobq_cover: ../../../rtl/fol_jobq_fetch.sv
 jobq: ../../../rtl/fol_jobq.sv
 jobq_bmc: ../../../rtl/fol_jobq.sv
 jobq_live: ../../../rtl/fol_jobq.sv
+jobq_cover: ../../../rtl/fol_jobq.sv
 jobq: jobq_once.sv
 jobq_bmc: jobq_once.sv
 jobq_live: jobq_once.sv
+jobq_cover: jobq_once.sv
 out: ../../../rtl/fol_pkg.sv
 out_bmc: ../../../rtl/fol_pkg.sv
 out: ../../../rtl/fol_regs_pkg.sv
@@ -86,3 +122,24 @@ metrics: ../../../rtl/fol_siso_acs.sv
 metrics_bmc: ../../../rtl/fol_siso_acs.sv
 metrics: acs_range.sv
 metrics_bmc: acs_range.sv
+spill: ../../../rtl/fol_pkg.sv
+spill: ../../../rtl/fol_spill_pkg.sv
+spill: ../../../rtl/fol_ram_sp.sv
+spill: ../../../rtl/fol_spill_ring.sv
+spill: spill_once.sv
+spill_bmc: ../../../rtl/fol_pkg.sv
+spill_bmc: ../../../rtl/fol_spill_pkg.sv
+spill_bmc: ../../../rtl/fol_ram_sp.sv
+spill_bmc: ../../../rtl/fol_spill_ring.sv
+spill_bmc: spill_once.sv
+spill_cover: ../../../rtl/fol_pkg.sv
+spill_cover: ../../../rtl/fol_spill_pkg.sv
+spill_cover: ../../../rtl/fol_ram_sp.sv
+spill_cover: ../../../rtl/fol_spill_ring.sv
+spill_cover: spill_once.sv
+dp_range_bmc: ../../../rtl/fol_pkg.sv
+dp_range_bmc: ../../../rtl/fol_siso_pkg.sv
+dp_range_bmc: ../../../rtl/fol_siso_acs.sv
+dp_range_bmc: ../../../rtl/fol_siso_out.sv
+dp_range_bmc: ../../../rtl/fol_siso_dp.sv
+dp_range_bmc: dp_range.sv
