@@ -28,7 +28,8 @@ module fol_siso_dp_sva
     input br_t       [     NUM_ACS-1:0]              i_acs_br_b,
     input logic      [     NUM_ACS-1:0]              i_acs_valid_b,
     input met_t      [     NUM_ACS-1:0]              i_acs_ref,
-    input met_t      [     NUM_ACS-1:0]              i_acs_met
+    input met_t      [     NUM_ACS-1:0]              i_acs_met,
+    input logic      [   NUM_LANES-1:0]              i_lane_valid
 );
 
   typedef struct packed {
@@ -173,6 +174,14 @@ module fol_siso_dp_sva
                      sum_a >= -(2 ** (SUM_W - 1)) && sum_a < 2 ** (SUM_W - 1) &&
                      sum_b >= -(2 ** (SUM_W - 1)) && sum_b < 2 ** (SUM_W - 1))
     else $error("fol_siso_dp: ACS %0d gave %0d, expected %0d", a, i_acs_met[a], expect_metric);
+
+    // A valid path of an issued step never reaches the top of the range
+    a_metric_top :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_lane_valid[i_cfg.outer ? 1'b0 : a[2]] |->
+                     !(i_acs_valid_a[a] && sum_a > int'(MET_MAX)) &&
+                     !(i_acs_valid_b[a] && sum_b > int'(MET_MAX)))
+    else $error("fol_siso_dp: ACS %0d saturated at the top, sums %0d and %0d", a, sum_a, sum_b);
   end
 
 endmodule
@@ -200,5 +209,6 @@ bind fol_siso_dp fol_siso_dp_sva u_sva (
     .i_acs_br_b   (acs_br_b),
     .i_acs_valid_b(acs_valid_b),
     .i_acs_ref    (acs_ref),
-    .i_acs_met    (acs_met)
+    .i_acs_met    (acs_met),
+    .i_lane_valid ({s2_tag_r[1].valid, s2_tag_r[0].valid})
 );

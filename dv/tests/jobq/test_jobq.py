@@ -798,6 +798,40 @@ async def queue_full_and_quiesce(dut):
     dut._log.info("queue held %d entries with the result port stalled", plateau[0])
 
 
+
+@cocotb.test()
+async def abort_full_queue(dut):
+    """One abort marks every entry of its channel in a full queue, and no other entry."""
+    ring_size = 4
+    await reset(dut, ring_size)
+    rng = random.Random(606)
+    plan = [(ch % 8, 20, {"at": 0} if ch < 8 else {}) for ch in range(80)]
+    jobs = ring_jobs(rng, ring_size, plan)
+    env = Env(dut, rng, ring_size, jobs, max_cycles=150_000, half_cycles=(3, 6),
+              release_delay=(2, 6))
+    env.res_ready_p = 0.0
+    abort_cycle = []
+
+    # Abort channel 3 once the queue is full, then let the results go
+    def abort_when_full(env):
+        if env.cycle == 3000:
+            assert int(env.dut.o_job_ready.value) == 0, "queue not full with the result port stalled"
+            env.pending_aborts.append((env.cycle + 1, 3))
+            abort_cycle.append(env.cycle + 1)
+        if abort_cycle and env.cycle == abort_cycle[0] + 20:
+            env.res_ready_p = 0.5
+            return True
+        return False
+
+    env.triggers = [abort_when_full]
+    await env.run()
+    counts = env.check()
+    hit = [job for job in env.accepted if job.ch == 3 and job.accept_cycle <= abort_cycle[0]]
+    dut._log.info("abort of channel 3 at cycle %d hit %d entries", abort_cycle[0], len(hit))
+    assert all(job.result["status"] == ABORTED for job in hit)
+    assert counts[ABORTED] == len(hit), f"{counts[ABORTED]} results aborted, expected {len(hit)}"
+    assert len(hit) >= 8, f"the abort hit only {len(hit)} entries of channel 3"
+
 def test_jobq():
     rtl = runner.ROOT / "rtl"
     runner.run(
