@@ -334,9 +334,13 @@ stimulus that fol_regs never produces. The row is waived for that reason.
 Formal proofs
 -------------
 
-Three properties carry the correctness of the decoder side, and each is
-proved with SymbiYosys at the sizes given below and also checked by
-concurrent assertions in every Verilator test that builds the unit. You run
+Three properties carry the correctness of the decoder side: every accepted
+job completes exactly once, an extrinsic value never depends on its own a
+priori input, and an accepted interleaver is a bijection. Each is proved
+with SymbiYosys at the sizes given below. A fourth, the range of the state
+metrics, is proved for one add-compare-select step and checked over the first
+steps of a recursion only. All four are also checked by concurrent assertions
+in every Verilator test that builds the unit. You run
 the proofs with ``make formal``. It runs every task of every ``.sby`` file
 under ``dv/formal/``, one folder per property, fails on any result other than
 a pass, a timeout or a missing tool included, and prints one line per task
@@ -351,7 +355,10 @@ reads the harness with ``FOL_BMC`` defined, which leaves the lemmas out. A
 fault that the induction only reports as UNKNOWN, because its first output
 comes after the induction depth, fails the bounded task with a trace from
 reset. A failure of the bounded task is always a property that fails, never a
-lemma that is too strong.
+lemma that is too strong. Where a proof runs at a reduced size, a cover task
+(``mode cover``, harness read with ``FOL_COVER``) shows that the states the
+reduction must keep are reached from reset. It fails if any cover statement
+is not reached within its depth.
 
 .. list-table::
    :header-rows: 1
@@ -373,15 +380,35 @@ lemma that is too strong.
      - smtbmc yices, k-induction of depth 4, unbounded. Bounded from reset
        to depth 24.
    * - ``jobs_once_jobq``
-     - fol_jobq with a 2-entry queue
+     - fol_jobq with a 4-entry queue
      - the n-th result is that of the n-th accepted entry, so every accepted
-       job gives exactly one result, in order
+       job gives exactly one result, in order. A result is aborted exactly
+       when its channel was aborted between the entry's arrival and its
+       result.
      - smtbmc bitwuzla, k-induction of depth 3, unbounded. Bounded from
-       reset to depth 24.
+       reset to depth 24 with a 2-entry queue.
+   * - ``jobs_once_jobq_cover``
+     - fol_jobq with a 4-entry queue
+     - reaches a full queue, an abort that hits an entry of a full queue, and
+       that entry's aborted result
+     - smtbmc bitwuzla, every cover within depth 30
    * - ``jobs_once_jobq_live``
      - fol_jobq with a 2-entry queue, fair environment
      - the decode stage leaves each state within 6 cycles
      - abc bmc3, bounded from reset to depth 24 only
+   * - ``jobs_once_spill``
+     - fol_spill_ring with 2 channels
+     - a finished burst is sent to the queue at most once and unchanged, or
+       dropped at most once, never both, and until then it is held in the
+       placement stage or in its channel's pending slot. A ring's occupancy
+       is the sum of the token updates less every return and every drop.
+     - smtbmc yices, k-induction of depth 4, unbounded. Bounded from reset
+       to depth 12.
+   * - ``jobs_once_spill_cover``
+     - fol_spill_ring with 2 channels
+     - reaches an admitted pending slot, a token that writes the ring state
+       back while a burst waits in the slot, a drop and an applied return
+     - smtbmc yices, every cover within depth 30
    * - ``jobs_once_out``
      - fol_out, full size
      - every result taken is published exactly once, in order
@@ -393,14 +420,13 @@ lemma that is too strong.
        to the metric range, and the 13-bit sums never wrap
      - smtbmc yices, k-induction of depth 1, unbounded. Bounded from reset
        to depth 3.
+   * - ``jobs_once_dp_range_bmc``
+     - fol_siso_dp, full size, ``MAXSTAR_EN`` = 1
+     - no valid path of an issued step reaches the top of the metric range,
+       and the reference state of every step stays off the floor
+     - smtbmc yices, bounded from reset to depth 6 only
 
-On the shared 8-core machine under load, ``make formal`` took 155 seconds
-with three jobs, most of it in the bounded tasks of ``siso_ext`` (144 s) and
-``jobs_once_jobq`` (120 s), which it starts first. As a check of
-the harnesses, ``siso_ext`` fails when the inner branch totals take the a
-priori value, ``ilv_bij`` fails when the checker drops its compare with the
-address written in the previous cycle, and ``jobs_once_jobq`` fails when a
-decoded result takes its number from the head of the order queue.
+TIMING_PARAGRAPH
 
 Extrinsic independence
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -450,10 +476,22 @@ sequence number of the job entry and picks one free entry whose channel it
 records. Every input is free, aborts, spill errors, read errors and bad
 headers included. The proof shows that the n-th result carries number n, that
 it belongs to an accepted entry and that the picked entry's result carries
-its channel. The lemmas number the jobs held in the result register, the
-decode stage, the order queue, the fetch stage and the queue RAM. The proof
-runs at a queue depth of 2 (the unit's ``DEPTH`` parameter). It leaves out
-the depths from 3 to 64, which change only the pointer widths.
+its channel. The harness also notes whether the picked entry's channel was
+aborted from the entry's arrival up to the cycle its result is loaded, both
+included, and ``a_abort`` asserts that the result is ``STATUS_ABORTED``
+exactly then. Because an abort marks every queued entry of its channel in one
+cycle, this covers all the entries of a full queue that one abort hits, and
+that no other entry is marked. The lemmas number the jobs held in the result
+register, the decode stage, the order queue, the fetch stage and the queue
+RAM, and carry the picked entry's abort through each of them.
+
+The proof runs at a queue depth of 4 (the unit's ``DEPTH`` parameter), the
+depth of the order queue behind it. Task ``jobq_cover`` reaches a full queue
+at step 6 and the aborted result of an entry that an abort hit in a full
+queue at step 11. The depths from 8 to 64 change only the pointer widths and
+the number of entries that one abort marks, and they are left out. The
+bounded task and the progress check run at a depth of 2, because at a depth
+of 4 the bounded task needed more than 6 minutes to reach step 21.
 
 Progress is a bounded check of its own (task ``jobq_live``, harness read with
 ``FOL_LIVE``). It adds a fair environment: every read burst is answered in
@@ -469,17 +507,56 @@ a decode to its result. The check runs from reset to depth 24 and is not an
 unbounded proof. It does not cover a job that waits in the queue or the
 fetch stage, which the unit and top-level tests cover with their watchdogs.
 
+The spill proof runs fol_spill_ring with 2 channels (its ``CHANNELS``
+parameter, 128 in the product), which keeps the ring-state RAM at two words
+and the sweep after reset at two cycles. The harness numbers the finished
+bursts, from header responses and from lost last halves, in the order the
+unit takes them, and follows one picked burst. It asserts the following:
+
+* ``a_sent_once``: a queue entry of the picked burst is sent once, with the
+  burst's channel, header offset, size and error flag, and never after the
+  burst was dropped.
+* ``a_drop_once``: the picked burst is dropped at most once, and never after
+  it was sent.
+* ``a_held``: until it is sent or dropped, the burst is held in the placement
+  stage or, with its channel's slot marked occupied, in the pending fields of
+  its channel's ring-state word.
+* ``a_ring_count``: for a picked channel, the occupancy in the ring-state
+  word equals the sum of the token updates less every return taken and every
+  burst dropped, whenever no return or rewind is on its way to the word.
+
+Tokens of either channel, resets, returns of any size and queue backpressure
+stay free. The harness runs the slot phase as fol_spill does and stands in
+for the rest of fol_spill, so these are assumptions of the proof. A new slot
+starts only after the last phase of the previous one and after the ring state
+is cleared. A token writes back the pending fields that it read at
+``PH_READ``, where a reset may only set the aborted flag, and its position,
+size and occupancy are free. Finished bursts and returns are held until they
+are taken. Sequence numbers wrap after 65,536 bursts, and the harness keeps
+them from wrapping onto a burst that is still held. The write position that
+a drop rewinds is not part of the proof. Task ``spill_cover`` reaches an
+admitted pending slot at step 10 and a token that writes the ring state back
+while the picked burst waits in its slot at step 23.
+
+In simulation, ``dv/sva/fol_spill_ring_sva.sv`` is bound into
+fol_spill_ring. It follows every finished burst by channel and sequence
+number (``a_sent_once``, ``a_drop_once``), keeps every channel's occupancy as
+above and compares it at each token read of a channel with no return or
+drop on its way (``a_ring_count``), and checks the token assumption
+(``a_commit_keeps_slot``). ``a_one_outcome``, ``a_offer_once``,
+``a_admit_once`` and ``a_admit_read`` in fol_spill_ring stay as before. The
+last of them fires when an admission takes the ring-state word of a return
+that won the port, the fault that the load test found and that
+``admissions_among_returns`` in ``dv/tests/spill`` covers.
+``dv/sva/fol_jobq_sva.sv`` checks the abort status of every result of
+fol_jobq against the aborts it has seen. fol_jobq checks the order in
+simulation with ``a_res_once``, and fol_out with ``a_take_after_publish``
+and ``a_publish_once``.
+
 The fol_out proof offers results numbered in order and holds each until it is
 taken, as fol_jobq does. It shows that a result is taken only after the
 previous one is published and that each publish is of the latest result
-taken. The spill's part, one placement or drop for every finished burst and
-one admission for every pending entry, is checked in simulation only, by
-``a_one_outcome``, ``a_offer_once``, ``a_admit_once`` and ``a_admit_read`` in
-fol_spill_ring. The last of them fires when an admission takes the ring-state
-word of a return that won the port, the fault that the load test found and
-that ``admissions_among_returns`` in ``dv/tests/spill`` now covers.
-fol_jobq checks the same order in simulation with ``a_res_once`` and fol_out
-with ``a_take_after_publish`` and ``a_publish_once``.
+taken.
 
 State metrics
 ~~~~~~~~~~~~~
@@ -487,10 +564,25 @@ State metrics
 The metric proof covers one add-compare-select step for every input value,
 which is the induction step of the claim that every metric stays inside
 [−512, 511] after normalization. The harness computes the sums in full-width
-integers as its own reference. The claim over a whole recursion, that the
-reference state never falls to the floor, is checked in simulation by
-``a_ref_live`` in fol_siso_dp, and the bound module above checks every ACS of
+integers as its own reference, and the bound module above checks every ACS of
 the engine against the same reference in every test.
+
+Task ``dp_range_bmc`` runs the whole fol_siso_dp on free steps and entries,
+so the metrics come from its own ACS array and metric registers. The
+channel and a priori values stay within ±31 and the ISI weight within ±4,
+which is all that fol_mf_scale and the extrinsic limit can produce. The job
+fields and the max* table are held, the outer half runs on lane 0 in beat
+pairs, and two lanes never run the same recursion. The task asserts
+``a_no_clip``, that no valid sum of an issued step exceeds ``MET_MAX``, and
+``a_ref_live``, that the reference metric of every issued step is above the
+floor. It is bounded to depth 6, the first three recursion steps after a
+half starts, because the solvers stall at the next step (more than 5 minutes
+on one step with yices and with abc). The range over a whole recursion is
+not proved. A proof at reduced width needs the metric and branch widths as
+parameters of fol_siso_acs, fol_siso_dp and fol_siso_out, which were not
+added. In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
+``dv/sva/fol_siso_dp_sva.sv`` check the same two limits on every step of
+every test.
 
 Proof and assertion checks
 --------------------------
@@ -502,7 +594,7 @@ applied to copies, never to the product RTL. You can repeat a case by copying
 ``rtl/`` and ``dv/formal/`` side by side into a folder of your own, editing
 the copy and running ``sby`` on the copied ``.sby`` file, or by running a
 unit test with ``FOL_RTL_DIR`` and ``FOL_BUILD_DIR`` set to absolute paths.
-An unmodified copy passes every task of the five proofs.
+An unmodified copy passes every task under ``dv/formal/``.
 
 At the depths the proofs use (1 to 4), the base case ends before a planted
 fault can show, so each fault below comes out as UNKNOWN, a failed induction
@@ -510,8 +602,9 @@ step, and never as a counterexample from reset. ``make formal`` fails on it,
 because it accepts only PASS. The induction trace starts from an arbitrary
 state, though, and in several cases only a lemma fails. The bounded task of
 each proof starts from reset without the lemmas, so it shows whether the
-property itself fails. The table gives both results. The times are
-wall-clock times on the shared 8-core machine.
+property itself fails. The table gives both results. The ``jobs_once_jobq``
+proof ran with the 4-entry queue and its bounded task with the 2-entry queue.
+The times are wall-clock times on the shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -555,22 +648,24 @@ wall-clock times on the shared 8-core machine.
      - fol_jobq.sv:628, an aborted entry leaves the order queue without a
        result (``res_load = (imm_pop && !ord_head_abort) || ...``)
      - sby prove, depth 3
-     - UNKNOWN in 10 s, lemmas ``l_total``, ``l_ord`` and ``l_queue``. Task
-       ``jobq_bmc`` (depth 24): FAIL, ``a_in_order`` at step 14, 17 s.
+     - UNKNOWN in 12 s, lemmas ``l_ord``, ``l_queue``, ``l_read`` and one
+       more. Task ``jobq_bmc`` (depth 24): FAIL, ``a_in_order`` at step 14,
+       17 s.
    * - ``jobs_once_jobq``
      - fol_jobq.sv:628, a finished decode loads the result register while
        the previous result still waits on the port (``&& !res_valid_r``
        dropped)
      - sby prove, depth 3
-     - UNKNOWN in 4 s, lemmas ``l_ord`` and ``l_queue``. Task ``jobq_bmc``
-       (depth 24): FAIL, ``a_in_order`` and ``a_channel`` at step 21, 133 s.
+     - UNKNOWN in 10 s, lemmas ``l_ord``, ``l_queue`` and two more. Task
+       ``jobq_bmc`` (depth 24): FAIL, ``a_in_order`` and ``a_channel`` at
+       step 21, 133 s.
    * - ``jobs_once_jobq``
      - fol_jobq.sv:528, an abort in the inner half keeps the decode stage in
        DEC_INNER for good
      - sby prove, depth 3, and task ``jobq_live``
-     - **PASS in 25 s** as a proof, which covers order and uniqueness, not
-       completion. Task ``jobq_live`` (depth 24): FAIL, ``a_progress`` at
-       step 21, 21 s.
+     - **PASS in 290 s** as a proof, which covers order, uniqueness and
+       abort status, not completion. Task ``jobq_live`` (depth 24): FAIL,
+       ``a_progress`` at step 21, 21 s.
    * - ``jobs_once_metrics``
      - fol_siso_acs.sv:33, ``sum_b`` without ``- i_ref``
      - sby prove, depth 1
@@ -581,6 +676,39 @@ wall-clock times on the shared 8-core machine.
      - sby prove, depth 1
      - UNKNOWN in 3 s, ``a_metric``. Task ``metrics_bmc`` (depth 3): FAIL,
        ``a_metric`` at step 1, 1 s.
+   * - ``jobs_once_jobq``
+     - fol_jobq.sv:217, an abort marks only the queue slots in use and counts
+       them on ``IDX_W`` bits, so an abort of a full queue marks none
+     - sby prove, depth 3
+     - UNKNOWN in 26 s, lemma ``l_queue_abort``. Task ``jobq_bmc`` (depth
+       24): FAIL, ``a_abort`` at step 10, 21 s.
+   * - ``jobs_once_spill``
+     - fol_spill_pkg.sv:23, ``PH_OP_LAST`` one phase later, so an access can
+       write the ring state in the cycle that the token reads it, and the
+       token port drops the write
+     - sby prove, depth 4
+     - UNKNOWN in 3 s, lemma ``l_pick_slot``. Task ``spill_bmc`` (depth 12)
+       passes, because the first token read comes at step 18. A bounded run
+       to depth 26 had reached step 13 after 2 minutes and was stopped.
+   * - ``jobs_once_spill``
+     - fol_spill_ring.sv:233, an admission leaves ADM_OP on any access, not
+       only on its own, and takes a return's word
+     - sby prove, depth 4
+     - UNKNOWN in 15 s, lemma ``l_adm_wait``. Task ``spill_bmc`` (depth
+       12): FAIL, ``a_sent_once`` at step 10, 13 s.
+   * - ``jobs_once_spill``
+     - fol_spill_ring.sv:368, a rewind restores the write position but not
+       the occupancy
+     - sby prove, depth 4
+     - UNKNOWN in 5 s, lemma ``l_count``. Task ``spill_bmc`` (depth 12)
+       passes, because the rewind is written at step 11 and compared at
+       step 12.
+   * - ``jobs_once_dp_range_bmc``
+     - fol_siso_dp.sv:195, the inner forward pass normalizes on state 0 in
+       place of the reference state that follows the start state and the
+       pilots
+     - sby bmc, depth 6
+     - FAIL, ``a_no_clip`` and ``a_ref_live`` at step 5, 39 s.
 
 The bound assertions were checked in the unit test that builds them. A
 result counts only if the assertion's own message is in the log, not just a
@@ -657,6 +785,28 @@ failing test.
        created 1". It counts the outcomes of each offer from the handshake
        and the pending-slot flags one cycle later, not from the event
        outputs.
+   * - ``a_abort_status`` (dv/sva/fol_jobq_sva.sv)
+     - an abort of a full queue marks none, as for ``jobs_once_jobq`` above
+     - ``test_jobq``
+     - fires in ``abort_full_queue``, "result of job 11 has status 1,
+       channel aborted 1". No other case of ``test_jobq`` aborts a full
+       queue, and they all pass on this fault.
+   * - ``a_ring_count`` (dv/sva/fol_spill_ring_sva.sv)
+     - a rewind restores the write position but not the occupancy
+     - ``test_spill``
+     - fires at 2,301,340 ns in ``pending_slots_and_drop``, "ring 2 holds 3
+       units, expected 0"
+   * - ``a_admit_read`` (fol_spill_ring)
+     - an admission leaves ADM_OP on any access
+     - ``test_spill``
+     - fires at 2,612,950 ns in ``admissions_among_returns``, "admission of
+       channel 61 took another access's word"
+   * - none (fol_spill_ring)
+     - ``PH_OP_LAST`` one phase later
+     - ``test_spill``
+     - silent, and the test passes. ``a_op_window`` moves with the constant,
+       and no test starts an access in the phase that now overlaps the token
+       read. Only the proof ``jobs_once_spill`` catches this fault.
 
 These checks did not fail when they should have, and each gap is now closed
 as follows:
