@@ -387,7 +387,8 @@ is not reached within its depth.
        when its channel was aborted between the entry's arrival and its
        result.
      - smtbmc bitwuzla, k-induction of depth 3, unbounded. Bounded from
-       reset to depth 24 with a 2-entry queue.
+       reset to depth 24 with a 2-entry queue and without the abort status,
+       and with the abort status to depth 16 (``jobq_abort_bmc``).
    * - ``jobs_once_jobq_cover``
      - fol_jobq with a 4-entry queue
      - reaches a full queue, an abort that hits an entry of a full queue, and
@@ -491,8 +492,11 @@ depth of the order queue behind it. Task ``jobq_cover`` reaches a full queue
 at step 6 and the aborted result of an entry that an abort hit in a full
 queue at step 11. The depths from 8 to 64 change only the pointer widths and
 the number of entries that one abort marks, and they are left out. The
-bounded task and the progress check run at a depth of 2, because at a depth
-of 4 the bounded task needed more than 6 minutes to reach step 21.
+bounded task ``jobq_bmc`` and the progress check run at a depth of 2 and
+leave ``a_abort`` out, because at a depth of 4 the bounded task needed more
+than 6 minutes to reach step 21, and ``a_abort`` alone tripled its time.
+``jobq_abort_bmc`` checks all the properties with the 4-entry queue from
+reset to depth 16, which reaches the full queue and its abort.
 
 Progress is a bounded check of its own (task ``jobq_live``, harness read with
 ``FOL_LIVE``). It adds a fair environment: every read burst is answered in
@@ -576,10 +580,10 @@ fields and the max* table are held, the outer half runs on lane 0 in beat
 pairs, and two lanes never run the same recursion. The task asserts
 ``a_no_clip``, that no valid sum of an issued step exceeds ``MET_MAX``, and
 ``a_ref_live``, that the reference metric of every issued step is above the
-floor. It is bounded to depth 6, the first three recursion steps after a
-half starts, because the solvers stall at the next step (more than 5 minutes
-on one step with yices and with abc). The range over a whole recursion is
-not proved. A proof at reduced width needs the metric and branch widths as
+floor. It is bounded to depth 6, which holds the first two recursion steps
+after a half starts. The first six steps take about 20 seconds, and both
+yices and abc then stalled on the seventh for more than a minute, so the
+range over a whole recursion is not proved. A proof at reduced width needs the metric and branch widths as
 parameters of fol_siso_acs, fol_siso_dp and fol_siso_out, which were not
 added. In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
 ``dv/sva/fol_siso_dp_sva.sv`` check the same two limits on every step of
@@ -605,7 +609,8 @@ state, though, and in several cases only a lemma fails. The bounded task of
 each proof starts from reset without the lemmas, so it shows whether the
 property itself fails. The table gives both results. The ``jobs_once_jobq``
 proof ran with the 4-entry queue and its bounded task with the 2-entry queue.
-The times are wall-clock times on the shared 8-core machine.
+The times are wall-clock times on the shared 8-core machine, which ran at a
+load average of about 30 during the later runs.
 
 .. list-table::
    :header-rows: 1
@@ -646,14 +651,14 @@ The times are wall-clock times on the shared 8-core machine.
      - UNKNOWN in 4 s, lemmas ``l_busy`` and ``l_held``. Task ``out_bmc``
        (depth 16): FAIL, ``a_publish_once`` at step 13, 2 s.
    * - ``jobs_once_jobq``
-     - fol_jobq.sv:628, an aborted entry leaves the order queue without a
+     - fol_jobq.sv:637, an aborted entry leaves the order queue without a
        result (``res_load = (imm_pop && !ord_head_abort) || ...``)
      - sby prove, depth 3
      - UNKNOWN in 12 s, lemmas ``l_ord``, ``l_queue``, ``l_read`` and one
        more. Task ``jobq_bmc`` (depth 24): FAIL, ``a_in_order`` at step 14,
        17 s.
    * - ``jobs_once_jobq``
-     - fol_jobq.sv:628, a finished decode loads the result register while
+     - fol_jobq.sv:637, a finished decode loads the result register while
        the previous result still waits on the port (``&& !res_valid_r``
        dropped)
      - sby prove, depth 3
@@ -661,7 +666,7 @@ The times are wall-clock times on the shared 8-core machine.
        ``jobq_bmc`` (depth 24): FAIL, ``a_in_order`` and ``a_channel`` at
        step 21, 133 s.
    * - ``jobs_once_jobq``
-     - fol_jobq.sv:528, an abort in the inner half keeps the decode stage in
+     - fol_jobq.sv:537, an abort in the inner half keeps the decode stage in
        DEC_INNER for good
      - sby prove, depth 3, and task ``jobq_live``
      - **PASS in 290 s** as a proof, which covers order, uniqueness and
@@ -681,8 +686,8 @@ The times are wall-clock times on the shared 8-core machine.
      - fol_jobq.sv:217, an abort marks only the queue slots in use and counts
        them on ``IDX_W`` bits, so an abort of a full queue marks none
      - sby prove, depth 3
-     - UNKNOWN in 26 s, lemma ``l_queue_abort``. Task ``jobq_bmc`` (depth
-       24): FAIL, ``a_abort`` at step 10, 21 s.
+     - UNKNOWN in 22 s, lemma ``l_queue_abort``. Task ``jobq_abort_bmc``
+       (depth 16): FAIL, ``a_abort`` at step 12, 27 s.
    * - ``jobs_once_spill``
      - fol_spill_pkg.sv:23, ``PH_OP_LAST`` one phase later, so an access can
        write the ring state in the cycle that the token reads it, and the
@@ -778,7 +783,7 @@ failing test.
      - ``test_out``
      - fires at 360 ns, "AW dropped or changed while stalled"
    * - ``a_one_outcome``, ``a_offer_once``, ``a_admit_once`` (fol_spill_ring)
-     - fol_spill_ring.sv:218, a finished burst is never put in its pending
+     - fol_spill_ring.sv:221, a finished burst is never put in its pending
        slot
      - ``test_spill``
      - ``a_one_outcome`` fires at 2,271,610 ns in

@@ -180,10 +180,13 @@ module jobq_once_fv
     end
   end
 
-  // Check that the result is aborted exactly when its channel was
+  // Check that the result is aborted exactly when its channel was. The bounded
+  // task of the order leaves this out because it triples its time.
+`ifndef FOL_NO_ABORT
   a_abort :
   assert property (@(posedge i_clk) !i_rst_n || !res_valid || res_cnt_r != i_pick ||
                    (res.status == STATUS_ABORTED) == pick_abort_r);
+`endif
 
   // Induction lemmas: the jobs held in each stage are numbered in order,
   // the oldest in the result register and the newest in the queue

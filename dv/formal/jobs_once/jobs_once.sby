@@ -7,6 +7,7 @@ out_bmc
 metrics_bmc
 jobq_live
 jobq_cover
+jobq_abort_bmc
 spill
 spill_bmc
 spill_cover
@@ -29,6 +30,8 @@ jobq_live: mode bmc
 jobq_live: depth 24
 jobq_cover: mode cover
 jobq_cover: depth 30
+jobq_abort_bmc: mode bmc
+jobq_abort_bmc: depth 16
 spill: mode prove
 spill: depth 4
 spill_bmc: mode bmc
@@ -47,6 +50,7 @@ out_bmc: smtbmc yices
 metrics_bmc: smtbmc yices
 jobq_live: abc bmc3
 jobq_cover: smtbmc bitwuzla
+jobq_abort_bmc: smtbmc bitwuzla
 spill: smtbmc yices
 spill_bmc: smtbmc yices
 spill_cover: smtbmc yices
@@ -54,13 +58,15 @@ dp_range_bmc: smtbmc yices
 
 [script]
 jobq: read_slang -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
-jobq_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
+jobq_bmc: read_slang -D FOL_BMC -D FOL_NO_ABORT -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
 jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
 jobq: prep -top jobq_once_fv
 jobq_bmc: prep -top jobq_once_fv
 jobq_live: prep -top jobq_once_fv
 jobq_cover: read_slang -D FOL_BMC -D FOL_COVER -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
 jobq_cover: prep -top jobq_once_fv
+jobq_abort_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq_abort_bmc: prep -top jobq_once_fv
 out: read_slang -D SYNTHESIS fol_pkg.sv fol_regs_pkg.sv fol_out_pkg.sv fol_out.sv out_once.sv --top out_once_fv
 out_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_regs_pkg.sv fol_out_pkg.sv fol_out.sv out_once.sv --top out_once_fv
 out: prep -top out_once_fv
@@ -84,30 +90,37 @@ jobq: ../../../rtl/fol_pkg.sv
 jobq_bmc: ../../../rtl/fol_pkg.sv
 jobq_live: ../../../rtl/fol_pkg.sv
 jobq_cover: ../../../rtl/fol_pkg.sv
+jobq_abort_bmc: ../../../rtl/fol_pkg.sv
 jobq: ../../../rtl/fol_jobq_pkg.sv
 jobq_bmc: ../../../rtl/fol_jobq_pkg.sv
 jobq_live: ../../../rtl/fol_jobq_pkg.sv
 jobq_cover: ../../../rtl/fol_jobq_pkg.sv
+jobq_abort_bmc: ../../../rtl/fol_jobq_pkg.sv
 jobq: ../../../rtl/fol_ram_sp.sv
 jobq: ../../../rtl/fol_ram_1r1w.sv
 jobq_bmc: ../../../rtl/fol_ram_sp.sv
 jobq_bmc: ../../../rtl/fol_ram_1r1w.sv
 jobq_live: ../../../rtl/fol_ram_sp.sv
 jobq_cover: ../../../rtl/fol_ram_sp.sv
+jobq_abort_bmc: ../../../rtl/fol_ram_sp.sv
 jobq_live: ../../../rtl/fol_ram_1r1w.sv
 jobq_cover: ../../../rtl/fol_ram_1r1w.sv
+jobq_abort_bmc: ../../../rtl/fol_ram_1r1w.sv
 jobq: ../../../rtl/fol_jobq_fetch.sv
 jobq_bmc: ../../../rtl/fol_jobq_fetch.sv
 jobq_live: ../../../rtl/fol_jobq_fetch.sv
 jobq_cover: ../../../rtl/fol_jobq_fetch.sv
+jobq_abort_bmc: ../../../rtl/fol_jobq_fetch.sv
 jobq: ../../../rtl/fol_jobq.sv
 jobq_bmc: ../../../rtl/fol_jobq.sv
 jobq_live: ../../../rtl/fol_jobq.sv
 jobq_cover: ../../../rtl/fol_jobq.sv
+jobq_abort_bmc: ../../../rtl/fol_jobq.sv
 jobq: jobq_once.sv
 jobq_bmc: jobq_once.sv
 jobq_live: jobq_once.sv
 jobq_cover: jobq_once.sv
+jobq_abort_bmc: jobq_once.sv
 out: ../../../rtl/fol_pkg.sv
 out_bmc: ../../../rtl/fol_pkg.sv
 out: ../../../rtl/fol_regs_pkg.sv
