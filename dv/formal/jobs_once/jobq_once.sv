@@ -181,7 +181,7 @@ module jobq_once_fv
   end
 
   // Check that the result is aborted exactly when its channel was. The bounded
-  // task of the order leaves this out because it triples its time.
+  // order and progress tasks leave this out, because it triples their time.
 `ifndef FOL_NO_ABORT
   a_abort :
   assert property (@(posedge i_clk) !i_rst_n || !res_valid || res_cnt_r != i_pick ||

@@ -59,7 +59,7 @@ dp_range_bmc: smtbmc yices
 [script]
 jobq: read_slang -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
 jobq_bmc: read_slang -D FOL_BMC -D FOL_NO_ABORT -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
-jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
+jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D FOL_NO_ABORT -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
 jobq: prep -top jobq_once_fv
 jobq_bmc: prep -top jobq_once_fv
 jobq_live: prep -top jobq_once_fv
