@@ -428,7 +428,19 @@ is not reached within its depth.
        and the reference state of every step stays off the floor
      - smtbmc yices, bounded from reset to depth 6 only
 
-TIMING_PARAGRAPH
+``make formal`` took 596 seconds with two jobs (``JOBS=2``) on the shared
+8-core machine at a load average near 32, for 1,125 seconds of task time. The
+longest tasks were the bounded task of ``siso_ext`` (319 s), ``jobq_bmc``
+(240 s) and the job queue proof (170 s). The tasks added for the spill, the
+abort status, the covers and the datapath metrics take 238 seconds of task
+time together, and the job queue proof grew from about 25 s to 170 s with the
+4-entry queue and the abort lemmas. With the eight jobs of CI the run is
+bounded by its longest task. As a check of the harnesses, ``siso_ext`` fails
+when the inner branch totals take the a priori value, ``ilv_bij`` fails when
+the checker drops its compare with the address written in the previous
+cycle, and ``jobs_once_jobq`` fails when a decoded result takes its number
+from the head of the order queue. The faults that the newer tasks catch are
+listed under proof and assertion checks below.
 
 Extrinsic independence
 ~~~~~~~~~~~~~~~~~~~~~~
