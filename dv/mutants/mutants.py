@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Mutation testing: draw RTL lines once, then run each mutant against its test."""
+"""Mutation testing: draw RTL lines once, then run each mutant against its tests."""
 
 import argparse
 import csv
@@ -7,118 +7,378 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
+from collections import Counter
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-BUILD = ROOT / "build" / "mutants"
-SEED_FILE = BUILD / "draw.seed"
-SEED_TEXT = b"foligno-rx mutant draw"
+REMOVED = ROOT / "dv" / "mutants" / "removed.tsv"
+BUILD = Path(os.environ.get("FOL_MUTANT_DIR", ROOT / "build" / "mutants")).resolve()
+RESULTS = BUILD / "results.tsv"
+SEED_TEXT = "foligno-rx mutant draw"
 
 TABLE_NOTE = (
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy of rtl/ "
     "and run against the named test; none of them is ever applied to the product."
 )
-COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "in_ci", "known"]
+COLUMNS = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "in_ci", "known"]
+REMOVED_NOTE = "# Rows that left mutants.tsv, with the reason. A row leaves only if it does not build or its line is gone."
+REMOVED_COLUMNS = ["id", "unit", "file", "line", "old", "new", "reason"]
 
-# Units and the test that must catch a fault in them
+# Unit of each RTL file, by prefix; files of no unit are drawn as their own unit
+UNITS = [
+    "fol_ingress",
+    "fol_acq",
+    "fol_sync",
+    "fol_fade",
+    "fol_mf",
+    "fol_spill",
+    "fol_jobq",
+    "fol_siso",
+    "fol_ilv",
+    "fol_out",
+    "fol_regs",
+]
+
+# Units whose lines are drawn later, because their RTL is being reworked
+LATER_UNITS = ["fol_acq", "fol_sync", "fol_fade", "fol_mf", "fol_cordic"]
+
+# First stage: the tests of the unit itself
 UNIT_TESTS = {
-    "fol_ingress": "dv/tests/ingress",
-    "fol_acq": "dv/tests/acq",
-    "fol_sync": "dv/tests/sync",
-    "fol_fade": "dv/tests/fade",
-    "fol_mf": "dv/tests/mf",
-    "fol_spill": "dv/tests/spill",
-    "fol_jobq": "dv/tests/jobq",
-    "fol_siso": "dv/tests/siso",
-    "fol_ilv": "dv/tests/ilv",
-    "fol_out": "dv/tests/out",
-    "fol_regs": "dv/tests/regs",
+    "fol_ingress": ["dv/tests/ingress"],
+    "fol_acq": ["dv/tests/acq"],
+    "fol_sync": ["dv/tests/sync"],
+    "fol_fade": ["dv/tests/fade"],
+    "fol_mf": ["dv/tests/mf"],
+    "fol_spill": ["dv/tests/spill"],
+    "fol_jobq": ["dv/tests/jobq"],
+    "fol_siso": ["dv/tests/siso"],
+    "fol_ilv": ["dv/tests/ilv"],
+    "fol_out": ["dv/tests/out"],
+    "fol_regs": ["dv/tests/regs/test_regs_unit.py"],
+    "fol_fifo": ["dv/tests/lib", "dv/tests/ingress"],
+    "fol_div": ["dv/tests/mf/test_div.py"],
+    "fol_ram_sp": ["dv/tests/ingress", "dv/tests/spill"],
+    "fol_ram_1r1w": ["dv/tests/jobq", "dv/tests/ilv", "dv/tests/siso"],
+    "fol_axi_wr_arb": [],
+    "fol_top": [],
 }
 
-# Fault operators, tried in this order on a drawn line
-OPERATORS = [
-    (r"==", "!="),
-    (r"!=", "=="),
-    (r"&&", "||"),
-    (r"\|\|", "&&"),
-    (r"(?<![<>=!])<(?![<=])", "<="),
-    (r"(?<![<>=!-])>(?![>=])", ">="),
-    (r"(?<=\s)\+(?=\s)", "-"),
-    (r"(?<=\s)-(?=\s)", "+"),
-    (r"1'b1", "1'b0"),
-    (r"1'b0", "1'b1"),
-    (r"!(?=[\w(])", ""),
-    (r"(?<=\s)&(?=\s)", "|"),
-    (r"(?<=\s)\|(?=\s)", "&"),
-    (r"(?<![<>])<<(?![<=])", ">>"),
-    (r"(?<![<>])>>(?![>=])", "<<"),
+# Second stage, for survivors of the first: top-level tests in the full build
+TOP = "dv/tests/top/"
+TOP_DATA = [
+    TOP + "test_top.py::test_top[interleaved_channels]",
+    TOP + "test_top.py::test_top[other_outer_code]",
+    TOP + "test_decode_stop.py",
 ]
+TOP_MEMORY = [
+    TOP + "test_top.py::test_top[interleaved_channels]",
+    TOP + "test_top.py::test_top[ring_wrap]",
+    TOP + "test_top.py::test_top[spill_slverr]",
+    TOP + "test_axi_errors.py",
+]
+TOP_TESTS = {
+    "fol_ingress": [TOP + "test_top.py::test_top[interleaved_channels]", TOP + "test_resets.py::test_resets[channel_reset_in_burst]"],
+    "fol_spill": TOP_MEMORY,
+    "fol_jobq": TOP_DATA + [TOP + "test_resets.py::test_resets[channel_reset_in_decoder]"],
+    "fol_siso": TOP_DATA,
+    "fol_ilv": TOP_DATA,
+    "fol_out": TOP_MEMORY,
+    "fol_regs": ["dv/tests/regs/test_regs_top.py", TOP + "test_top.py::test_top[profile_commit]"],
+    "fol_fifo": [TOP + "test_top.py::test_top[interleaved_channels]"],
+    "fol_ram_sp": [TOP + "test_top.py::test_top[interleaved_channels]"],
+    "fol_ram_1r1w": TOP_DATA,
+    "fol_axi_wr_arb": TOP_MEMORY,
+    "fol_top": TOP_MEMORY + [TOP + "test_resets.py::test_resets[channel_reset_in_decoder]"],
+}
+
+# Operator kinds, in the order a tie between them is broken
+KINDS = ["relational", "logical", "arithmetic", "constant", "condition", "select", "dropped"]
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|busy|done|start|last|full|empty|count|ptr|pend|abort|"
     r"grant|owner|req|\bif\b|case|_en\b|wr_en|rd_en|slot|mode|hold|idle"
 )
-SKIP = re.compile(
-    r"^\s*(//|`|assert|assume|cover|input|output|import|module|endmodule|"
-    r"parameter|localparam|typedef|logic|end|begin|else\s*$)"
+
+# Lines that hold no logic of their own
+STRUCTURE = re.compile(
+    r"^\s*(//|`|assert|assume|cover|input|output|inout|import|module|endmodule|"
+    r"parameter|localparam|typedef|logic|bit\b|int\b|genvar|function|endfunction|"
+    r"always_ff|always_comb|always_latch|initial|generate|endgenerate|"
+    r"end\b|begin\b|endcase|else\s*(begin)?\s*$|\)\s*;|\);|\(|\)|#\(|[a-z_]+_t\s+\w)"
+)
+SYSTEM_TASK = re.compile(r"\$(display|error|fatal|finish|info|warning|write|stop)")
+
+TOKEN = re.compile(
+    r"(?P<ws>\s+)"
+    r"|(?P<num>\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ?]+|\d+|'[01xXzZ](?!\w))"
+    r"|(?P<id>[A-Za-z_][\w$]*|\$\w+)"
+    r"|(?P<op>===|!==|<<<|>>>|==|!=|<=|>=|&&|\|\||<<|>>|->|::|\+:|-:|\+\+|--|\+=|-=|\*\*|[-+*/%&|^~!<>=?:;,.()\[\]{}#@'])"
+    r"|(?P<other>.)"
 )
 
 
 def unit_of(path):
-    """Return the unit a file belongs to, or None for shared files."""
-    name = path.stem
-    for unit in sorted(UNIT_TESTS, key=len, reverse=True):
+    """Return the unit of an RTL file."""
+    name = Path(path).stem
+    for unit in sorted(UNITS, key=len, reverse=True):
         if name == unit or name.startswith(unit + "_"):
             return unit
-    return None
+    return name
+
+
+def tokens_of(code):
+    """Split a line of code into (kind, text, start) tokens, spaces left out."""
+    result = []
+    for match in TOKEN.finditer(code):
+        kind = match.lastgroup
+        if kind != "ws":
+            result.append((kind, match.group(), match.start()))
+    return result
+
+
+def strip_comment(text):
+    cut = text.find("//")
+    return text if cut < 0 else text[:cut]
+
+
+def operand_end(token):
+    """True if a token can end an operand, so that the next operator is binary."""
+    kind, text, _ = token
+    return kind in ("id", "num") or text in (")", "]", "}")
+
+
+def sites_of(text):
+    """List every mutation of a line as (kind, start, end, replacement)."""
+    code = strip_comment(text)
+    toks = tokens_of(code)
+    sites = []
+    if not toks:
+        return sites
+
+    # Pair brackets and note the depth of every token
+    depth = []
+    stack = []
+    partner = {}
+    for index, (_, tok, _) in enumerate(toks):
+        if tok in ("(", "[", "{"):
+            stack.append(index)
+            depth.append(len(stack) - 1)
+        elif tok in (")", "]", "}"):
+            depth.append(len(stack) - 1 if stack else 0)
+            if stack:
+                partner[stack.pop()] = index
+        else:
+            depth.append(len(stack))
+    enclosing = []
+    stack = []
+    for index, (_, tok, _) in enumerate(toks):
+        enclosing.append(stack[-1] if stack else None)
+        if tok in ("(", "[", "{"):
+            stack.append(index)
+        elif tok in (")", "]", "}") and stack:
+            stack.pop()
+
+    def in_width(index):
+        """True inside a cast width, a range select or a replication count."""
+        outer = enclosing[index]
+        while outer is not None:
+            close = partner.get(outer)
+            opener = toks[outer][1]
+            if opener == "(" and close is not None and close + 1 < len(toks) and toks[close + 1][1] in ("'", "{"):
+                return True
+            if opener == "[" and close is not None:
+                inner = [toks[k][1] for k in range(outer + 1, close) if depth[k] == depth[outer] + 1]
+                if ":" in inner or "+:" in inner or "-:" in inner:
+                    return True
+            if opener == "{" and close is not None and close + 1 < len(toks) and toks[close + 1][1] == "{":
+                return True
+            outer = enclosing[outer]
+        return False
+
+    # Find the assignment operator of the statement
+    assign_at = None
+    for index, (kind, tok, _) in enumerate(toks):
+        if depth[index] == 0 and tok in ("=", "<="):
+            assign_at = index
+            break
+    nba_at = assign_at if assign_at is not None and toks[assign_at][1] == "<=" else None
+
+    for index, (kind, tok, start) in enumerate(toks):
+        end = start + len(tok)
+        before = toks[index - 1] if index else None
+        after = toks[index + 1] if index + 1 < len(toks) else None
+        binary = before is not None and operand_end(before)
+
+        # Relational and equality
+        if kind == "op" and index != nba_at:
+            swap = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
+            if tok in swap and binary:
+                sites.append(("relational", start, end, swap[tok]))
+
+        # Logical and bitwise
+        if kind == "op":
+            if tok in ("&&", "||"):
+                sites.append(("logical", start, end, "||" if tok == "&&" else "&&"))
+            elif tok in ("&", "|", "^") and binary:
+                sites.append(("logical", start, end, {"&": "|", "|": "&", "^": "|"}[tok]))
+            elif tok in ("!", "~") and after is not None and (after[0] == "id" or after[1] == "("):
+                sites.append(("logical", start, end, ""))
+
+        # Plus and minus
+        if kind == "op" and tok in ("+", "-") and binary and not in_width(index):
+            sites.append(("arithmetic", start, end, "-" if tok == "+" else "+"))
+
+        # Constant off by one
+        if kind == "num" and not in_width(index):
+            if after is not None and after[1] in ("'", "{"):
+                continue
+            sized = re.fullmatch(r"(\d*)'([sS]?)([bBdDhH])([0-9a-fA-F_]+)", tok)
+            plain = re.fullmatch(r"\d+", tok)
+            if sized:
+                width = int(sized.group(1)) if sized.group(1) else 32
+                radix = {"b": 2, "d": 10, "h": 16}[sized.group(3).lower()]
+                value = int(sized.group(4).replace("_", ""), radix)
+                new = value + 1 if value + 1 < (1 << width) else value - 1
+                digits = {2: format(new, "b"), 10: str(new), 16: format(new, "x")}[radix]
+                sites.append(("constant", start, end, f"{sized.group(1)}'{sized.group(2)}{sized.group(3)}{digits}"))
+            elif plain:
+                sites.append(("constant", start, end, str(int(tok) + 1)))
+
+        # Condition forced true or false
+        if tok == "if" and after is not None and after[1] == "(" and (index + 1) in partner:
+            close = partner[index + 1]
+            cond_start = toks[index + 1][2]
+            cond_end = toks[close][2] + 1
+            sites.append(("condition", cond_start, cond_end, "(1'b1)"))
+            sites.append(("condition", cond_start, cond_end, "(1'b0)"))
+
+        # Stuck select of a ternary
+        if tok == "?":
+            level = depth[index]
+            first = index
+            while first > 0:
+                prev = toks[first - 1]
+                if depth[first - 1] < level or (depth[first - 1] == level and prev[1] in ("=", "<=", ",", "?", ":", "return")):
+                    if prev[1] == "<=" and first - 1 != nba_at:
+                        first -= 1
+                        continue
+                    break
+                first -= 1
+            if first < index and not (first == 0 and toks[0][0] == "id" and assign_at is None and toks[0][1] not in ("assign",)):
+                cond_start = toks[first][2]
+                cond_end = toks[index - 1][2] + len(toks[index - 1][1])
+                sites.append(("select", cond_start, cond_end, "1'b1"))
+                sites.append(("select", cond_start, cond_end, "1'b0"))
+
+        # Stuck index on the right-hand side
+        if tok == "[" and assign_at is not None and index > assign_at and index in partner and before is not None:
+            close = partner[index]
+            inner = [toks[k] for k in range(index + 1, close)]
+            words = [t[1] for t in inner]
+            if inner and not any(w in (":", "+:", "-:") for w in words) and any(t[0] == "id" for t in inner):
+                if not all(t[0] == "id" and t[1].isupper() for t in inner):
+                    sites.append(("select", toks[index][2], toks[close][2] + 1, "[0]"))
+
+    # Dropped non-blocking assignment of a whole line
+    if nba_at is not None and toks[-1][1] == ";" and all(t[0] == "id" or t[1] in (".", "[", "]") or depth[k] > 0 for k, t in enumerate(toks[:nba_at])):
+        if toks[0][0] == "id" and toks[0][1] not in ("if", "else", "assign", "for", "case"):
+            sites.append(("dropped", 0, len(code.rstrip()), ";"))
+    return sites
+
+
+def apply_site(text, site):
+    """Return the line with one site replaced, indentation kept."""
+    _, start, end, new = site
+    return text[:start] + new + text[end:]
+
+
+def source_lines(path):
+    """Yield (number, text, in_logic) for a file; checks, macro builds and enum lists are not logic."""
+    skip_depth = 0
+    stack = []
+    in_enum = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        stripped = text.strip()
+        if re.match(r"typedef\s+enum\b", stripped):
+            in_enum = "}" not in stripped
+            continue
+        if in_enum:
+            in_enum = "}" not in stripped
+            continue
+        if stripped.startswith("`ifndef SYNTHESIS") or stripped.startswith("`ifdef FOL_ASAP7_MACROS"):
+            stack.append(True)
+            skip_depth += 1
+            continue
+        if stripped.startswith("`ifdef") or stripped.startswith("`ifndef"):
+            stack.append(False)
+            continue
+        if stripped.startswith("`else") and stack:
+            # The else of a macro block is the simulated build
+            if stack[-1]:
+                skip_depth -= 1
+                stack[-1] = False
+            continue
+        if stripped.startswith("`endif") and stack:
+            if stack.pop():
+                skip_depth -= 1
+            continue
+        yield number, text, skip_depth == 0
+
+
+def logic_lines(path):
+    """Count the lines of logic of a file; a port connection counts only with an operator in it."""
+    count = 0
+    for _, text, live in source_lines(path):
+        if not live or not text.strip() or STRUCTURE.match(text) or SYSTEM_TASK.search(text):
+            continue
+        if re.match(r"\s*\.\w+\s*\(", text) and not sites_of(text):
+            continue
+        count += 1
+    return count
+
+
+def rtl_files():
+    return [path for path in sorted((ROOT / "rtl").glob("fol_*.sv")) if not path.stem.endswith("_pkg")]
 
 
 def candidate_lines():
-    """List mutable lines of unit RTL, outside assertions."""
+    """List mutable lines of the RTL outside checks, each with its sites."""
     lines = []
-    for path in sorted((ROOT / "rtl").glob("fol_*.sv")):
+    for path in rtl_files():
         unit = unit_of(path)
-        if unit is None or path.stem.endswith("_pkg"):
-            continue
-        in_checks = False
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
-            if text.startswith("`ifndef SYNTHESIS"):
-                in_checks = True
-            if in_checks:
-                if text.startswith("`endif"):
-                    in_checks = False
+        for number, text, live in source_lines(path):
+            if not live or STRUCTURE.match(text) and not text.strip().startswith(("end else if", "end else")):
                 continue
-            if SKIP.match(text) or "$" in text:
+            if SYSTEM_TASK.search(text) or text.strip().startswith(("//", "`")):
                 continue
-            if any(re.search(op, text) for op, _ in OPERATORS):
+            sites = sites_of(text)
+            if sites:
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
-                lines.append((unit, kind, path.relative_to(ROOT).as_posix(), number, text))
+                lines.append((unit, kind, path.relative_to(ROOT).as_posix(), number, text, sites))
     return lines
 
 
-def write_seed():
-    """Write shuf's random source, a SHA-256 chain from a fixed text."""
-    block = SEED_TEXT
+def shuf(items, count, seed):
+    """Draw count items with shuf and a random source chained from seed."""
+    if not items or count <= 0:
+        return []
+    block = seed.encode()
     data = bytearray()
     while len(data) < 1 << 16:
         block = hashlib.sha256(block).digest()
         data += block
     BUILD.mkdir(parents=True, exist_ok=True)
-    SEED_FILE.write_bytes(bytes(data))
-
-
-def shuf(items, count):
-    """Draw count items with shuf and the fixed random source."""
-    if not items:
-        return []
-    write_seed()
+    source = BUILD / "draw.seed"
+    source.write_bytes(bytes(data))
     text = "\n".join(str(index) for index in range(len(items))) + "\n"
     result = subprocess.run(
-        ["shuf", "-n", str(count), f"--random-source={SEED_FILE}"],
+        ["shuf", "-n", str(count), f"--random-source={source}"],
         input=text,
         capture_output=True,
         text=True,
@@ -127,102 +387,219 @@ def shuf(items, count):
     return [items[int(token)] for token in result.stdout.split()]
 
 
-def mutate(text, salt):
-    """Apply one operator to the line; salt picks among those that match."""
-    matching = [(op, new) for op, new in OPERATORS if re.search(op, text)]
-    op, new = matching[salt % len(matching)]
-    return re.sub(op, new, text, count=1)
+def digest(text):
+    return int(hashlib.sha256(text.encode()).hexdigest(), 16)
+
+
+def pick_site(ident, sites, used):
+    """Pick the least used operator kind on the line, then one of its sites."""
+    kinds = sorted({site[0] for site in sites}, key=lambda kind: (used[kind], (KINDS.index(kind) - digest(ident)) % len(KINDS)))
+    kind = kinds[0]
+    choices = [site for site in sites if site[0] == kind]
+    return choices[digest(ident + "site") % len(choices)]
+
+
+def classify(old, new):
+    """Name the operator kind of a row drawn before the kinds were recorded."""
+    if new.strip() == ";":
+        return "dropped"
+    before = [tok for _, tok, _ in tokens_of(old)]
+    after = [tok for _, tok, _ in tokens_of(new)]
+    if "if" in before and "1'b1" in after + ["1'b0"] and len(after) < len(before):
+        return "condition"
+    changed = [(left, right) for left, right in zip(before, after) if left != right]
+    if len(before) == len(after) + 1:
+        return "logical"
+    if len(changed) != 1:
+        return "other"
+    left, right = changed[0]
+    groups = {
+        "relational": {"==", "!=", "<", "<=", ">", ">="},
+        "logical": {"&&", "||", "&", "|", "^"},
+        "arithmetic": {"+", "-"},
+        "shift": {"<<", ">>"},
+    }
+    for name, group in groups.items():
+        if left in group and right in group:
+            return name
+    if re.match(r"\d", left) and re.match(r"\d", right):
+        return "constant"
+    return "other"
+
+
+def read_rows(path):
+    if not path.exists():
+        return []
+    rows = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(rows, delimiter="\t"))
 
 
 def read_table():
-    if not TABLE.exists():
-        return []
-    rows = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
-    return list(csv.DictReader(rows, delimiter="\t"))
+    rows = read_rows(TABLE)
+    for row in rows:
+        if not row.get("operator"):
+            row["operator"] = classify(row["old"], row["new"])
+    return rows
 
 
 def write_table(rows):
     with TABLE.open("w", newline="") as handle:
         handle.write(TABLE_NOTE + "\n")
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n", extrasaction="ignore")
         writer.writeheader()
         writer.writerows(rows)
 
 
+def remove_rows(rows, gone, reason):
+    """Move rows to the removed table with their reason."""
+    kept = [row for row in rows if row["id"] not in gone]
+    removed = read_rows(REMOVED)
+    for row in rows:
+        if row["id"] in gone:
+            removed.append({**row, "reason": reason[row["id"]]})
+    with REMOVED.open("w", newline="") as handle:
+        handle.write(REMOVED_NOTE + "\n")
+        writer = csv.DictWriter(handle, fieldnames=REMOVED_COLUMNS, delimiter="\t", lineterminator="\n", extrasaction="ignore")
+        writer.writeheader()
+        writer.writerows(removed)
+    return kept
+
+
+def unit_tests(unit):
+    return UNIT_TESTS.get(unit, [])
+
+
+def make_row(ident, item, used):
+    unit, kind, file, number, text, sites = item
+    site = pick_site(ident, sites, used)
+    used[site[0]] += 1
+    return {
+        "id": ident,
+        "unit": unit,
+        "kind": kind,
+        "operator": site[0],
+        "file": file,
+        "line": str(number),
+        "old": text.strip(),
+        "new": apply_site(text, site).strip(),
+        "test": " ".join(unit_tests(unit) or TOP_TESTS.get(unit, [])),
+        "in_ci": "no",
+        "known": "",
+    }
+
+
+def next_number(rows):
+    numbers = [int(row["id"][1:]) for row in rows]
+    numbers += [int(row["id"][1:]) for row in read_rows(REMOVED)]
+    return max(numbers, default=0) + 1
+
+
+def quotas(units, total):
+    """Share total among units in proportion to their lines of logic, at least two each."""
+    weights = {unit: sum(logic_lines(path) for path in rtl_files() if unit_of(path) == unit) for unit in units}
+    share = {unit: max(2, total * weights[unit] // sum(weights.values())) for unit in units}
+    remainders = sorted(units, key=lambda unit: (-(total * weights[unit] % sum(weights.values())), unit))
+    index = 0
+    while sum(share.values()) < total:
+        share[remainders[index % len(units)]] += 1
+        index += 1
+    return share, weights
+
+
 def draw(args):
-    """Add rows: half control lines, half data lines, never a line twice."""
+    """Add rows spread over units by lines of logic, never a line twice."""
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [item for item in candidate_lines() if (item[2], str(item[3])) not in taken]
-    control = [item for item in pool if item[1] == "control"]
-    data = [item for item in pool if item[1] == "data"]
-    # Replace a gone row with one of its own kind to keep the halves even
-    if args.kind == "control":
-        picked = shuf(control, args.count)
-    elif args.kind == "data":
-        picked = shuf(data, args.count)
-    else:
-        half = args.count // 2
-        picked = shuf(control, half) + shuf(data, args.count - half)
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    for offset, (unit, kind, file, number, text) in enumerate(picked):
-        new = mutate(text, next_id + offset)
-        rows.append(
-            {
-                "id": f"M{next_id + offset:02d}",
-                "unit": unit,
-                "kind": kind,
-                "file": file,
-                "line": str(number),
-                "old": text.strip(),
-                "new": new.strip(),
-                "test": UNIT_TESTS[unit],
-                "in_ci": "no",
-            }
-        )
+    units = args.units or sorted({item[0] for item in pool} - set(LATER_UNITS))
+    share, weights = quotas(units, args.count)
+    used = Counter()
+    number = next_number(rows)
+    drawn = 0
+    for unit in units:
+        lines = [item for item in pool if item[0] == unit]
+        picked = shuf(lines, share[unit], f"{SEED_TEXT} {args.seed} {unit}")
+        print(f"{unit}: {weights[unit]} lines of logic, {len(lines)} mutable, {len(picked)} drawn")
+        for item in sorted(picked, key=lambda item: (item[2], item[3])):
+            rows.append(make_row(f"M{number:02d}", item, used))
+            number += 1
+            drawn += 1
     write_table(rows)
-    print(f"mutants: table has {len(rows)} rows, {len(picked)} drawn now")
+    print("operators: " + ", ".join(f"{kind} {used[kind]}" for kind in KINDS))
+    print(f"mutants: table has {len(rows)} rows, {drawn} drawn now")
 
 
 def relocate(args):
-    """Follow each row's line to where an edit moved it; report lines that are gone."""
+    """Follow each row's line to where an edit moved it; rows whose line is gone leave."""
     rows = read_table()
-    gone = []
+    gone = {}
     moved = 0
     for row in rows:
         # Search the row's file first, then the other files of its unit
-        unit_files = sorted((ROOT / "rtl").glob(row["unit"] + "*.sv"))
         first = ROOT / row["file"]
+        unit_files = [path for path in rtl_files() if unit_of(path) == row["unit"]]
         files = ([first] if first.exists() else []) + [path for path in unit_files if path != first]
         found = None
         for path in files:
             texts = [text.strip() for text in path.read_text().splitlines()]
             hits = [number for number, text in enumerate(texts, start=1) if text == row["old"]]
-            if len(hits) == 1:
-                found = (path.relative_to(ROOT).as_posix(), str(hits[0]))
-                break
-            if len(hits) > 1:
-                # Take the occurrence nearest the recorded line in its own file
+            if hits:
+                # Take the occurrence nearest the recorded line
                 target = int(row["line"])
                 nearest = min(hits, key=lambda number: abs(number - target))
                 found = (path.relative_to(ROOT).as_posix(), str(nearest))
                 break
         if found is None:
-            gone.append(row["id"])
+            gone[row["id"]] = f"line gone from {row['file']} after an edit, not found in its unit"
             continue
         if (row["file"], row["line"]) != found:
             print(f"{row['id']} moved from {row['file']}:{row['line']} to {found[0]}:{found[1]}")
             row["file"], row["line"] = found
             moved += 1
-    write_table(rows)
     for ident in gone:
-        print(f"{ident} line gone")
+        print(f"{ident} line gone, row removed")
+    if gone and args.remove:
+        rows = remove_rows(rows, set(gone), gone)
+    write_table(rows)
     print(f"mutants: {moved} rows moved, {len(gone)} lines gone")
-    return 1 if gone else 0
+    return 1 if gone and not args.remove else 0
 
 
-def run_one(row, python):
-    """Apply one mutant to a copy of rtl/ and run its test; return the verdict."""
+def run_stage(work, tests, env, log, timeout):
+    """Run pytest on tests; return passed, failed, build error or timeout."""
+    with log.open("a") as handle:
+        handle.write(f"mutants: pytest -x {' '.join(tests)}\n")
+        handle.flush()
+        start = len(log.read_text())
+        process = subprocess.Popen(
+            [env["FOL_PYTHON"], "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *tests],
+            cwd=ROOT,
+            env=env,
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+    text = log.read_text()[start:]
+    if code == 0:
+        return "passed"
+
+    # A build that never finished is no kill; a failed test, assertion or
+    # watchdog after a finished build is
+    if text.count("runner: building") > text.count("runner: built"):
+        return "build error"
+    if code in (2, 3, 4):
+        return "pytest error"
+    return "failed"
+
+
+def run_one(row, args):
+    """Apply one mutant to a copy of rtl/, run its unit tests, then its top-level tests."""
     work = BUILD / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -230,58 +607,135 @@ def run_one(row, python):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone"
+        return row["id"], "line gone", "", 0.0
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    env = dict(os.environ, FOL_RTL_DIR=str(work / "rtl"), FOL_BUILD_DIR=str(work / "build"))
+    env = dict(
+        os.environ,
+        FOL_RTL_DIR=str(work / "rtl"),
+        FOL_BUILD_DIR=str(work / "build"),
+        FOL_PYTHON=args.python,
+        TMPDIR="/tmp",
+    )
     log = work / "test.log"
-    with log.open("w") as handle:
-        result = subprocess.run(
-            [python, "-m", "pytest", "-q", "-x", row["test"]],
-            cwd=ROOT,
-            env=env,
-            stdout=handle,
-            stderr=subprocess.STDOUT,
-            timeout=1800,
-        )
-    text = log.read_text()
-    if result.returncode == 0:
-        return row["id"], "survived"
+    log.write_text(f"mutants: {row['id']} {row['file']}:{row['line']}\n")
+    start = time.monotonic()
 
-    # A build that never finished is no kill; a failed test, assertion or
-    # watchdog after a finished build is
-    if text.count("runner: building") > text.count("runner: built"):
-        return row["id"], "build error"
-    return row["id"], "killed"
+    # Run the unit stage, then the top stage for an unexplained survivor
+    stages = [("unit", row["test"].split())]
+    if args.top and not row.get("known"):
+        stages.append(("top", TOP_TESTS.get(row["unit"], [])))
+    verdict, stage_name = "survived", ""
+    for name, tests in stages:
+        if not tests or (name == "top" and tests == row["test"].split()):
+            continue
+        outcome = run_stage(work, tests, env, log, args.timeout)
+        if outcome == "passed":
+            continue
+        verdict = "killed" if outcome == "failed" else outcome
+        stage_name = name
+        break
+    seconds = time.monotonic() - start
+    if verdict == "killed" and not args.keep:
+        shutil.rmtree(work / "build", ignore_errors=True)
+    return row["id"], verdict, stage_name, seconds
+
+
+def read_results():
+    results = {}
+    for row in read_rows(RESULTS):
+        results[row["id"]] = row
+    return results
+
+
+def append_result(ident, verdict, stage, seconds):
+    new = not RESULTS.exists()
+    with RESULTS.open("a") as handle:
+        if new:
+            handle.write("id\tverdict\tstage\tseconds\n")
+        handle.write(f"{ident}\t{verdict}\t{stage}\t{seconds:.0f}\n")
 
 
 def run(args):
-    rows = [row for row in read_table() if args.all or row["in_ci"] == "yes"]
+    rows = read_table()
+    if not args.all:
+        rows = [row for row in rows if row["in_ci"] == "yes"]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    done = read_results() if args.resume else {}
+    if not args.resume and RESULTS.exists():
+        RESULTS.unlink()
+    todo = [row for row in rows if row["id"] not in done]
     if not rows:
         print("mutants: no row is enabled for this run")
         return 1
-    print(f"mutants: running {len(rows)} mutants", flush=True)
+    print(f"mutants: running {len(todo)} mutants, {len(rows) - len(todo)} already run", flush=True)
+
+    def one(row):
+        ident, verdict, stage, seconds = run_one(row, args)
+        append_result(ident, verdict, stage, seconds)
+        where = f" by {stage} tests" if verdict == "killed" else ""
+        print(f"{ident} {row['unit']} {row['file']}:{row['line']} {verdict}{where} in {seconds:.0f} s", flush=True)
+        return ident, verdict
+
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = dict(pool.map(lambda row: run_one(row, args.python), rows))
+        list(pool.map(one, todo))
+    return report(rows)
+
+
+def report(rows):
+    """Print the kill rate per unit and every row not killed; fail on an unexplained one."""
+    results = read_results()
+    per_unit = {}
     failed = 0
-    known = 0
+    pending = []
+    lines = []
     for row in rows:
-        verdict = verdicts[row["id"]]
-        note = row.get("known") or ""
-        print(f"{row['id']} {row['file']}:{row['line']} {verdict}" + (f" ({note})" if note else ""))
-        if verdict == "killed":
+        result = results.get(row["id"])
+        if result is None:
+            pending.append(row["id"])
             continue
-        if note and verdict == "survived":
-            known += 1
+        verdict = result["verdict"]
+        counts = per_unit.setdefault(row["unit"], Counter())
+        counts["run"] += 1
+        counts[verdict] += 1
+        if verdict == "killed":
+            counts["killed " + result["stage"]] += 1
+            continue
+        note = row.get("known") or ""
+        if verdict == "survived" and note:
+            counts["explained"] += 1
         else:
             failed += 1
-    killed = sum(1 for verdict in verdicts.values() if verdict == "killed")
-    print(f"mutants: {killed} killed, {known} known survivors listed in the table")
-    print(f"{killed} passed, {failed} failed")
-    return 1 if failed else 0
+        lines.append(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}" + (f" ({note})" if note else ""))
+    print(f"{'unit':16} {'run':>4} {'killed':>6} {'by unit':>7} {'by top':>6} {'survived':>8} {'explained':>9} {'other':>5} {'kill rate':>9}")
+    total = Counter()
+    for unit in sorted(per_unit):
+        counts = per_unit[unit]
+        total.update(counts)
+        other = counts["run"] - counts["killed"] - counts["survived"]
+        rate = 100.0 * counts["killed"] / max(1, counts["killed"] + counts["survived"])
+        print(
+            f"{unit:16} {counts['run']:4} {counts['killed']:6} {counts['killed unit']:7} {counts['killed top']:6} "
+            f"{counts['survived']:8} {counts['explained']:9} {other:5} {rate:8.1f}%"
+        )
+    other = total["run"] - total["killed"] - total["survived"]
+    rate = 100.0 * total["killed"] / max(1, total["killed"] + total["survived"])
+    print(
+        f"{'all':16} {total['run']:4} {total['killed']:6} {total['killed unit']:7} {total['killed top']:6} "
+        f"{total['survived']:8} {total['explained']:9} {other:5} {rate:8.1f}%"
+    )
+    for line in lines:
+        print(line)
+    if pending:
+        print(f"mutants: {len(pending)} rows not run yet: {' '.join(pending)}")
+    print(f"mutants: {total['killed']} killed, {total['explained']} survivors explained in the table, {failed} not closed")
+    print(f"{total['killed'] + total['explained']} passed, {failed + len(pending)} failed")
+    return 1 if failed or pending else 0
 
 
 def main():
@@ -289,19 +743,42 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw", help="add drawn rows to the table")
     draw_parser.add_argument("--count", type=int, default=30)
-    draw_parser.add_argument("--kind", choices=["control", "data", "both"], default="both")
-    sub.add_parser("relocate", help="follow rows whose lines an edit moved")
+    draw_parser.add_argument("--seed", default="1", help="text that seeds the draw")
+    draw_parser.add_argument("--units", nargs="*", help="units to draw from; all but the later ones when empty")
+    relocate_parser = sub.add_parser("relocate", help="follow rows whose lines an edit moved")
+    relocate_parser.add_argument("--remove", action="store_true", help="move rows whose line is gone to removed.tsv")
+    sub.add_parser("sites", help="count the mutable lines and sites per unit")
     run_parser = sub.add_parser("run", help="run the mutants enabled for CI")
     run_parser.add_argument("--all", action="store_true", help="run every row")
     run_parser.add_argument("--only", nargs="*", help="row ids to run")
+    run_parser.add_argument("--units", nargs="*", help="units to run")
+    run_parser.add_argument("--top", action="store_true", help="run the top-level tests on unit-stage survivors")
+    run_parser.add_argument("--resume", action="store_true", help="keep earlier results and run only the rest")
+    run_parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    run_parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one stage in seconds")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--python", default=sys.executable)
+    report_parser = sub.add_parser("report", help="print the kill rates of the last run")
+    report_parser.add_argument("--all", action="store_true", help="report every row")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
     if args.command == "relocate":
         return relocate(args)
+    if args.command == "sites":
+        lines = candidate_lines()
+        for unit in sorted({item[0] for item in lines}):
+            mine = [item for item in lines if item[0] == unit]
+            weight = sum(logic_lines(path) for path in rtl_files() if unit_of(path) == unit)
+            kinds = Counter(site[0] for item in mine for site in item[5])
+            print(f"{unit:16} {weight:5} logic {len(mine):5} mutable  " + " ".join(f"{k}:{kinds[k]}" for k in KINDS))
+        return 0
+    if args.command == "report":
+        rows = read_table()
+        if not args.all:
+            rows = [row for row in rows if row["in_ci"] == "yes"]
+        return report(rows)
     return run(args)
 
 
