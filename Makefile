@@ -71,6 +71,17 @@ mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --python $(abspath $(PYTHON))
 	$(PYTHON) dv/mutants/equiv/equiv.py
 
+# Whole mutant campaign, outside CI; MUTANT_ARGS=--resume goes on after a stop
+MUTANT_ARGS ?=
+
+.PHONY: mutants-all
+
+mutants-all:
+	@status=0; \
+	$(PYTHON) dv/mutants/mutants.py run --all --top --jobs $(JOBS) --python $(abspath $(PYTHON)) $(MUTANT_ARGS) || status=1; \
+	$(PYTHON) dv/mutants/equiv/equiv.py --all || status=1; \
+	exit $$status
+
 # Load tests at the real sample rate, outside CI
 .PHONY: load load-mixed
 

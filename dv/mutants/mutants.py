@@ -71,27 +71,27 @@ UNIT_TESTS = {
 
 # Second stage, for survivors of the first: top-level tests in the full build
 TOP = "dv/tests/top/"
-TOP_DATA = [
-    TOP + "test_top.py::test_top[interleaved_channels]",
-    TOP + "test_top.py::test_top[other_outer_code]",
-    TOP + "test_decode_stop.py",
-]
+TOP_INTERLEAVED = TOP + "test_top.py::test_top[interleaved_channels]"
+TOP_DATA = [TOP_INTERLEAVED, TOP + "test_decode_stop.py::test_decode_stop[early_stop_and_limit]"]
 TOP_MEMORY = [
-    TOP + "test_top.py::test_top[interleaved_channels]",
-    TOP + "test_top.py::test_top[ring_wrap]",
+    TOP_INTERLEAVED,
     TOP + "test_top.py::test_top[spill_slverr]",
-    TOP + "test_axi_errors.py",
+    TOP + "test_axi_errors.py::test_axi_errors[axi_error_responses]",
 ]
 TOP_TESTS = {
-    "fol_ingress": [TOP + "test_top.py::test_top[interleaved_channels]", TOP + "test_resets.py::test_resets[channel_reset_in_burst]"],
+    "fol_ingress": [TOP_INTERLEAVED, TOP + "test_resets.py::test_resets[channel_reset_in_burst]"],
     "fol_spill": TOP_MEMORY,
     "fol_jobq": TOP_DATA + [TOP + "test_resets.py::test_resets[channel_reset_in_decoder]"],
     "fol_siso": TOP_DATA,
     "fol_ilv": TOP_DATA,
     "fol_out": TOP_MEMORY,
-    "fol_regs": ["dv/tests/regs/test_regs_top.py", TOP + "test_top.py::test_top[profile_commit]"],
-    "fol_fifo": [TOP + "test_top.py::test_top[interleaved_channels]"],
-    "fol_ram_sp": [TOP + "test_top.py::test_top[interleaved_channels]"],
+    "fol_regs": [
+        "dv/tests/regs/test_regs_top.py::test_regs_top",
+        "dv/tests/regs/test_regs_top.py::test_regs_top_commit",
+        TOP + "test_top.py::test_top[profile_commit]",
+    ],
+    "fol_fifo": [TOP_INTERLEAVED],
+    "fol_ram_sp": [TOP_INTERLEAVED],
     "fol_ram_1r1w": TOP_DATA,
     "fol_axi_wr_arb": TOP_MEMORY,
     "fol_top": TOP_MEMORY + [TOP + "test_resets.py::test_resets[channel_reset_in_decoder]"],
@@ -593,13 +593,13 @@ def run_stage(work, tests, env, log, timeout):
     # watchdog after a finished build is
     if text.count("runner: building") > text.count("runner: built"):
         return "build error"
-    if code in (2, 3, 4):
+    if code != 1:
         return "pytest error"
     return "failed"
 
 
-def run_one(row, args):
-    """Apply one mutant to a copy of rtl/, run its unit tests, then its top-level tests."""
+def prepare(row):
+    """Copy rtl/ and apply the mutant; return the work folder, or None if its line is gone."""
     work = BUILD / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -607,10 +607,18 @@ def run_one(row, args):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone", "", 0.0
+        return None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return work
+
+
+def run_one(row, args, top_only=False):
+    """Run one mutant through its unit tests, then its top-level tests if it survives."""
+    work = prepare(row)
+    if work is None:
+        return row["id"], "line gone", "", 0.0
     env = dict(
         os.environ,
         FOL_RTL_DIR=str(work / "rtl"),
@@ -622,19 +630,19 @@ def run_one(row, args):
     log.write_text(f"mutants: {row['id']} {row['file']}:{row['line']}\n")
     start = time.monotonic()
 
-    # Run the unit stage, then the top stage for an unexplained survivor
-    stages = [("unit", row["test"].split())]
+    # Give the top stage only to a survivor with no written reason
+    stages = [] if top_only else [("unit", row["test"].split())]
     if args.top and not row.get("known"):
         stages.append(("top", TOP_TESTS.get(row["unit"], [])))
     verdict, stage_name = "survived", ""
     for name, tests in stages:
-        if not tests or (name == "top" and tests == row["test"].split()):
+        if not tests or (name == "top" and tests == row["test"].split() and not top_only):
             continue
+        stage_name = name
         outcome = run_stage(work, tests, env, log, args.timeout)
         if outcome == "passed":
             continue
         verdict = "killed" if outcome == "failed" else outcome
-        stage_name = name
         break
     seconds = time.monotonic() - start
     if verdict == "killed" and not args.keep:
@@ -669,14 +677,25 @@ def run(args):
     done = read_results() if args.resume else {}
     if not args.resume and RESULTS.exists():
         RESULTS.unlink()
-    todo = [row for row in rows if row["id"] not in done]
+
+    # A unit-stage survivor of an earlier run goes on to the top stage
+    def waiting(row):
+        result = done.get(row["id"])
+        if result is None:
+            return True
+        top_tests = TOP_TESTS.get(row["unit"], [])
+        if not top_tests or top_tests == row["test"].split() or row.get("known"):
+            return False
+        return args.top and result["verdict"] == "survived" and result["stage"] == "unit"
+
+    todo = sorted((row for row in rows if waiting(row)), key=lambda row: row["in_ci"] == "yes")
     if not rows:
         print("mutants: no row is enabled for this run")
         return 1
     print(f"mutants: running {len(todo)} mutants, {len(rows) - len(todo)} already run", flush=True)
 
     def one(row):
-        ident, verdict, stage, seconds = run_one(row, args)
+        ident, verdict, stage, seconds = run_one(row, args, top_only=row["id"] in done)
         append_result(ident, verdict, stage, seconds)
         where = f" by {stage} tests" if verdict == "killed" else ""
         print(f"{ident} {row['unit']} {row['file']}:{row['line']} {verdict}{where} in {seconds:.0f} s", flush=True)

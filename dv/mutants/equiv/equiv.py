@@ -186,10 +186,12 @@ def prove(row):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("ids", nargs="*", help="mutant ids; all with a proof when empty")
+    parser.add_argument("ids", nargs="*", help="mutant ids; those of the CI sample with a proof when empty")
+    parser.add_argument("--all", action="store_true", help="every row with a proof")
     args = parser.parse_args()
     rows = {row["id"]: row for row in mutants.read_table()}
-    ids = args.ids or sorted(PROOFS)
+    sample = [name for name in PROOFS if args.all or rows.get(name, {}).get("in_ci") == "yes"]
+    ids = args.ids or sorted(sample, key=lambda name: int(name[1:]))
     unknown = [name for name in ids if name not in PROOFS or name not in rows]
     if unknown:
         print(f"equiv: no proof set up for {' '.join(unknown)}")
