@@ -626,6 +626,10 @@ def run_one(row, args, top_only=False):
         FOL_PYTHON=args.python,
         TMPDIR="/tmp",
     )
+
+    # Share the compiled Verilator runtime between mutants through ccache when the machine has it
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(BUILD / "ccache"), CCACHE_SLOPPINESS="pch_defines,time_macros")
     log = work / "test.log"
     log.write_text(f"mutants: {row['id']} {row['file']}:{row['line']}\n")
     start = time.monotonic()
@@ -688,7 +692,13 @@ def run(args):
             return False
         return args.top and result["verdict"] == "survived" and result["stage"] == "unit"
 
-    todo = sorted((row for row in rows if waiting(row)), key=lambda row: row["in_ci"] == "yes")
+    # Take the units in turn, so that a stopped run has figures for each of them
+    rank = {}
+    seen = Counter()
+    for row in rows:
+        rank[row["id"]] = seen[row["unit"]]
+        seen[row["unit"]] += 1
+    todo = sorted((row for row in rows if waiting(row)), key=lambda row: (row["in_ci"] == "yes", rank[row["id"]]))
     if not rows:
         print("mutants: no row is enabled for this run")
         return 1

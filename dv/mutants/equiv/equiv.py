@@ -77,6 +77,15 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M40": {
+        "module": "fol_ilv",
+        "unmatched": ["wr_idx_exp_r"],
+        "observers": [
+            "(* keep *) logic [CODED_W-1:0] wr_idx_seen;",
+            "assign wr_idx_seen = wr_top_r ? '0 : wr_idx_exp_r;",
+        ],
+        "seq": 1,
+    },
 }
 
 
