@@ -86,6 +86,21 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M47": {
+        "module": "fol_ilv",
+        "unmatched": ["fl_done_cnt_r"],
+        "observers": [
+            "(* keep *) logic [BYTE_W:0] fl_done_live;",
+            "assign fl_done_live = (fl_busy_r || fl_chk_r) ? fl_done_cnt_r : '0;",
+        ],
+        "seq": 1,
+    },
+    "M89": {
+        "module": "fol_out",
+        "unmatched": ["comp_err_r", "comp_err_nxt"],
+        "observers": [],
+        "seq": 1,
+    },
 }
 
 
