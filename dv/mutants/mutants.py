@@ -679,8 +679,6 @@ def run(args):
         rows = [row for row in rows if row["unit"] in args.units]
     BUILD.mkdir(parents=True, exist_ok=True)
     done = read_results() if args.resume else {}
-    if not args.resume and RESULTS.exists():
-        RESULTS.unlink()
 
     # A unit-stage survivor of an earlier run goes on to the top stage
     def waiting(row):

@@ -798,6 +798,53 @@ async def queue_full_and_quiesce(dut):
     dut._log.info("queue held %d entries with the result port stalled", plateau[0])
 
 
+@cocotb.test()
+async def abort_mark_survives_later_entry(dut):
+    """A job aborted while it waits in the order list stays aborted when a later entry joins the list."""
+    ring_size = 2
+    await reset(dut, ring_size)
+    rng = random.Random(606)
+    plan = [
+        (0, 600, {"at": 0}),                    # 1: decodes for a long time
+        (1, 100, {"at": 0}),                    # 2: waits in the other bank, then aborted
+        (2, 100, {"at": 0, "err": True}),       # 3: joins the order list after the abort
+    ]
+    jobs = ring_jobs(rng, ring_size, plan)
+    jobs[2].start_cycle = 1 << 30
+    env = Env(dut, rng, ring_size, jobs, max_cycles=150_000, half_cycles=(200, 300),
+              release_delay=(400, 500))
+    seen = {}
+
+    # Abort job 2 once it has been fetched, and only then offer job 3
+    def abort_waiting(env):
+        job = env.by_tag[2]
+        if (job.ch, job.size) in env.returns and env.eng_job is env.by_tag[1]:
+            env.pending_aborts.append((env.cycle + 5, job.ch))
+            env.by_tag[3].start_cycle = env.cycle + 40
+            seen["abort"] = env.cycle + 5
+            return True
+        return False
+
+    # Note whether job 1 was still decoding when job 3 was accepted
+    def late_entry(env):
+        job = env.by_tag[3]
+        if job.accept_cycle is not None:
+            seen["entry"] = job.accept_cycle
+            seen["decoding"] = env.eng_job is env.by_tag[1]
+            return True
+        return False
+
+    env.triggers = [abort_waiting, late_entry]
+    await env.run()
+    env.check()
+    dut._log.info("job 2 aborted at cycle %s, job 3 accepted at cycle %s", seen.get("abort"), seen.get("entry"))
+    assert seen.get("decoding"), f"job 3 did not join while job 1 was decoding: {seen}"
+    status = env.by_tag[2].result["status"]
+    assert status == ABORTED, f"job 2 completed as {STATUS_NAME[status]}, expected ABORTED"
+    assert env.by_tag[3].result["status"] == SPILL_ERROR
+    assert env.by_tag[1].result["decoded"] == 1, "job 1 was not decoded"
+
+
 def test_jobq():
     rtl = runner.ROOT / "rtl"
     runner.run(
