@@ -101,6 +101,15 @@ PROOFS = {
         "observers": [],
         "seq": 1,
     },
+    "M49": {
+        "module": "fol_ilv",
+        "unmatched": ["crc_r"],
+        "observers": [
+            "(* keep *) logic [15:0] crc_live;",
+            "assign crc_live = (outer_r || done_pend_r) ? crc_r : '0;",
+        ],
+        "seq": 1,
+    },
 }
 
 
