@@ -63,7 +63,7 @@ UNIT_TESTS = {
     "fol_regs": ["dv/tests/regs/test_regs_unit.py"],
     "fol_fifo": ["dv/tests/lib", "dv/tests/ingress"],
     "fol_div": ["dv/tests/mf/test_div.py"],
-    "fol_ram_sp": ["dv/tests/ingress", "dv/tests/spill"],
+    "fol_ram_sp": ["dv/tests/ingress", "dv/tests/spill", "dv/tests/jobq"],
     "fol_ram_1r1w": ["dv/tests/jobq", "dv/tests/ilv", "dv/tests/siso"],
     "fol_axi_wr_arb": [],
     "fol_top": [],
