@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge
 
 from common import runner
 from spill_model import NUM_CH, SpillModel, burst_symbols, llr_byte
@@ -636,6 +636,47 @@ async def quiesce_stops_writes(dut):
     errs = [(b.ch, b.hdr_off) for b in bench.accepted if b.err]
     dut._log.info("%d writes in all; jobs with err %s", bench.mem.writes, errs)
     assert errs == [(20, 7), (21, 7)], f"jobs with err {errs}"
+
+
+@cocotb.test()
+async def one_edge_reset_at_final_commit(dut):
+    """A reset of one clock edge in the cycle that commits a burst's last symbol leaves no header write behind."""
+    bench = await start(dut, 27, ring_size=1, stall=0.0)
+    for tok in bench.burst(30, (1, 1)) + [None] * 10:
+        bench.add_slot(tok)
+    taken = []
+
+    # Pull i_rst_n low for exactly one rising edge once the final commit is seen
+    async def reset_at_final():
+        while True:
+            await FallingEdge(dut.i_clk)
+            if int(dut.push_final.value):
+                dut.i_rst_n.value = 0
+                taken.append(bench.cycle)
+                await RisingEdge(dut.i_clk)
+                dut.i_rst_n.value = 1
+                return
+
+    watcher = cocotb.start_soon(reset_at_final())
+    play = cocotb.start_soon(bench.run(20000, drain=False))
+    await First(watcher, play)
+    play.cancel()
+    assert taken, "the burst never reached its final commit"
+
+    # Keep the bus ready and the slots running, and watch for any write
+    dut.i_tok.value = 0
+    dut.i_aw_ready.value = 1
+    dut.i_w_ready.value = 1
+    dut.i_b_valid.value = 0
+    dut.i_free_valid.value = 0
+    writes = 0
+    for cycle in range(2 * SWEEP + 400):
+        dut.i_slot.value = int(cycle % SLOT == SLOT - 1)
+        await ReadOnly()
+        writes += int(dut.o_aw_valid.value)
+        await RisingEdge(dut.i_clk)
+    dut._log.info("reset at cycle %d, %d AW cycles after it", taken[0], writes)
+    assert writes == 0, f"{writes} AW cycles after a reset that fell on the final commit"
 
 
 def test_spill():
