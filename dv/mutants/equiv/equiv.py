@@ -110,6 +110,19 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M50": {
+        "module": "fol_ilv_chk",
+        "sby": "m50.sby",
+    },
+    "M125": {
+        "module": "fol_siso_ctrl",
+        "unmatched": ["lq_pilot_r", "o_buf_wr_data"],
+        "observers": [
+            "(* keep *) entry_t buf_wr_data_live;",
+            "assign buf_wr_data_live = o_buf_wr_en ? o_buf_wr_data : '0;",
+        ],
+        "seq": 1,
+    },
 }
 
 

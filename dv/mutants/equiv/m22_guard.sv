@@ -77,9 +77,14 @@ module ilv_chk_spill_guard
         assert ({pilot_sum_r, 3'b000} <= 19'(data_sum_r));
       end
 
-      // Rule out the overflow branch of the verdict
+      // Rule out the overflow branch of the verdict, and with GUARD_STRICT
+      // also a count of exactly MAX_SYMS
       if (sweep && seg_done_r) begin
+`ifdef GUARD_STRICT
+        assert (spilled_r < SPILL_W'(MAX_SYMS));
+`else
         assert (spilled_r <= SPILL_W'(MAX_SYMS));
+`endif
       end
     end
   end
