@@ -123,6 +123,28 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M129": {
+        "module": "fol_siso_ctrl",
+        "unmatched": ["lane_buf_r", "o_tag"],
+        "observers": [
+            "(* keep *) tag_t [NUM_LANES-1:0] tag_live;",
+            "(* keep *) logic [NUM_LANES-1:0] lane_buf_live;",
+            "for (genvar l = 0; l < NUM_LANES; l++) begin : g_live",
+            "  assign tag_live[l] = o_tag[l].valid ? o_tag[l] : '0;",
+            "  assign lane_buf_live[l] = lane_busy_r[l] && lane_buf_r[l];",
+            "end",
+        ],
+        "seq": 1,
+    },
+    "M77": {
+        "module": "fol_jobq",
+        "unmatched": ["u_fetch.err_r", "u_fetch.o_err", "fetch_err"],
+        "observers": [
+            "(* keep *) logic err_live;",
+            "assign err_live = busy_r && err_r;",
+        ],
+        "seq": 1,
+    },
 }
 
 
