@@ -145,6 +145,15 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M176": {
+        "module": "fol_spill_ring",
+        "unmatched": ["op_ch_r"],
+        "observers": [
+            "(* keep *) logic [CH_W-1:0] op_ch_live;",
+            "assign op_ch_live = (op_step_r != '0) ? op_ch_r : '0;",
+        ],
+        "seq": 1,
+    },
 }
 
 
