@@ -154,6 +154,19 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M152": {
+        "module": "fol_siso_out",
+        "unmatched": ["ou4_last_r", "ou5_last_r", "ou6_last_r"],
+        "observers": [
+            "(* keep *) logic ou4_last_live;",
+            "assign ou4_last_live = ou4_valid_r && ou4_last_r;",
+            "(* keep *) logic ou5_last_live;",
+            "assign ou5_last_live = ou5_valid_r && ou5_last_r;",
+            "(* keep *) logic ou6_last_live;",
+            "assign ou6_last_live = ou6_valid_r && ou6_last_r;",
+        ],
+        "seq": 1,
+    },
 }
 
 
