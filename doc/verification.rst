@@ -410,10 +410,11 @@ carry their reason in the table.
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-``make mutants-all`` ran the campaign with two or three mutants at a time on the
-shared 8-core machine. Of the 160 rows, 129 were run, and none failed to build or ran
-into the wall-clock limit. The unit tests killed 110 of them and the top-level
-tests 3 more, and 16 survived both stages, a kill rate of 87.6 %.
+The figures below come from ``dv/mutants/mutants.py run --all --top``, the
+run step of ``make mutants-all``, with two or three mutants at a time on the
+shared 8-core machine. All 160 rows were run, and none failed to build or ran
+into the wall-clock limit. The unit tests killed 133 of them and the
+top-level tests 3 more, and 24 survived both stages, a kill rate of 85.0 %.
 
 The run was stopped and resumed twice with ``--resume``, once to share the
 Verilator runtime through ``ccache`` and once to merge the RAM mapping change
@@ -422,9 +423,13 @@ fol_jobq rows to their new lines and found no line gone, and the fol_jobq and
 fol_ram_1r1w rows that had already run were run again on the merged RTL. They
 gave the same verdicts, except M67, which the test added for it now kills.
 The kill rate counts the first verdict of each row, before any test was added
-for a survivor.
-fol_axi_wr_arb and fol_top have no unit tests, so their first-stage kills
-are top-level tests counted in the unit-test column.
+for a survivor. fol_axi_wr_arb and fol_top have no unit tests, so their
+first-stage kills are top-level tests counted in the unit-test column.
+
+Of the 24 survivors, 9 are proved equivalent, 3 are killed by tests added for
+them, and 12 are known issues with their reasons. No row of the campaign is
+waived. Counting the three rows that the new tests kill, the tests kill 139
+of the 151 rows that are not proved equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -439,18 +444,18 @@ are top-level tests counted in the unit-test column.
      - Kill rate
    * - fol_siso
      - 40
-     - 21
-     - 18
+     - 40
+     - 33
      - 0
-     - 3
-     - 86 %
+     - 7
+     - 82 %
    * - fol_spill
      - 31
-     - 19
-     - 17
+     - 31
+     - 25
      - 0
-     - 2
-     - 89 %
+     - 6
+     - 81 %
    * - fol_regs
      - 21
      - 21
@@ -530,11 +535,11 @@ are top-level tests counted in the unit-test column.
      - 100 %
    * - All campaign rows
      - 160
-     - 129
-     - 110
+     - 160
+     - 133
      - 3
-     - 16
-     - 88 %
+     - 24
+     - 85 %
 
 Survivors of the campaign
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -614,12 +619,34 @@ mutant, where it fails.
      - fol_siso_ctrl ``lane_buf_r``
      - Known issue. Proved equivalent only at the ports of fol_siso_ctrl,
        see below.
+   * - M140
+     - fol_siso_dp ``met_r``
+     - Known issue, not proved. Each recursion loads its metric set when
+       it starts, so the reset value is probably never read, but the
+       induction of depth 1 fails without invariants on which sets are
+       live, and none were written.
+   * - M141
+     - fol_siso_dp ``cor_r``
+     - Known issue, not proved, for the same reason as M140. The
+       correction sets are loaded with the metric sets.
+   * - M151
+     - fol_siso_out ``ou3_a1_r``
+     - Known issue, not proved. The register is reloaded in every cycle
+       after reset, and its stage is read only with its valid flag, but
+       the later stages compute with it before their own valid check. A
+       proof would have to leave their data unpaired too, which was not
+       done.
+   * - M152
+     - fol_siso_out ``ou4_last_r``
+     - Equivalent, proved. The flag is reloaded in the first cycle after
+       reset, and every later stage reads it only with its valid flag.
    * - M165
      - fol_spill ``hdr_req_r``
      - Killed by the new unit test ``one_edge_reset_at_final_commit``.
-       Without its reset the header request takes the final commit of the
-       cycle that a one-edge reset falls on, and a header write follows
-       the reset.
+       Without its reset, the header request takes the final commit of
+       the cycle that a one-edge reset falls on, and the assertion of
+       fol_spill_wr that a header write has a header fails after the
+       reset.
    * - M174
      - fol_spill_ring admission load
      - Known issue. By reading, the mutant loads the admitted entry at op
@@ -628,6 +655,25 @@ mutant, where it fails.
        reset of the admitted channel falls in the cycle of op step 1. No
        test aims at that cycle, and whether the slot phases rule it out
        is not shown.
+   * - M176
+     - fol_spill_ring ``op_ch_r``
+     - Equivalent, proved. Every ring operation loads its channel when it
+       starts and uses it only in its later steps.
+   * - M180
+     - fol_spill_wr ``o_busy``
+     - Known issue. No test lets a new burst of a channel pass
+       verification while a write request of the same channel still waits
+       in the request queue. There the mutant hides the request from the
+       busy check, and the burst is reserved instead of refused.
+   * - M186
+     - fol_spill_wr ``cur_r.aborted``
+     - Known issue. No test resets a channel while a header write is in
+       the write engine. The mutant then marks the headers of other
+       channels as aborted and misses the one of the reset channel.
+   * - M188
+     - fol_spill_wr ``trk_live_r``
+     - Known issue, the same gap as M180 for a write that waits for its
+       response. The mutant hides it from the busy check.
    * - M190
      - fol_top ``o_apb_pready``
      - Killed by the new top-level test ``reset_in_apb_access``, which
@@ -699,6 +745,13 @@ nothing, so it only adds its own equality to the induction hypothesis.
      - ``lane_buf_r``, ``o_tag``
      - ``tag_live``, each lane's tag while it is valid, and ``lane_buf_live``,
        the select while the lane is busy
+   * - M152
+     - ``ou4_last_r``, ``ou5_last_r``, ``ou6_last_r``
+     - ``ou4_last_live`` to ``ou6_last_live``, each stage's flag while the
+       stage is valid
+   * - M176
+     - ``op_ch_r``
+     - ``op_ch_live``, the channel while a ring operation runs
 
 M07, M14, M17, M24 and M89 need no observer. M125 and M129 leave an output
 unpaired, and the observer compares that output whenever its reader takes
@@ -733,8 +786,9 @@ As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without
 its observer. The M22 and M50 inductions fail when their bound is lowered to 2,300.
 Of the other campaign proofs, the M40 setup fails on M41, the M77 setup on
-M78, the M89 setup on M85 and the M125 setup on M124, four rows that the unit
-tests kill, and M47, M49, M77 and M125 fail without their observers.
+M78, the M89 setup on M85, the M125 setup on M124, the M152 setup on M153
+and the M176 setup on M175, six rows that the unit tests kill, and M47, M49,
+M77, M125, M152 and M176 fail without their observers.
 
 Waiver
 ~~~~~~
