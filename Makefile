@@ -78,7 +78,7 @@ MUTANT_ARGS ?=
 
 mutants-all:
 	@status=0; \
-	$(PYTHON) dv/mutants/mutants.py run --all --top --jobs $(JOBS) --python $(abspath $(PYTHON)) $(MUTANT_ARGS) || status=1; \
+	$(PYTHON) dv/mutants/mutants.py run --all --top --remove --jobs $(JOBS) --python $(abspath $(PYTHON)) $(MUTANT_ARGS) || status=1; \
 	$(PYTHON) dv/mutants/equiv/equiv.py --all || status=1; \
 	exit $$status
 

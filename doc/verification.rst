@@ -305,7 +305,8 @@ used only by front-end units, so its mutants run against
 
 A mutant is killed when a test fails after its build finished, whether by a
 wrong value, an assertion or the cycle watchdog of the testbench. A build
-error is never a kill, and the row leaves the table. A stage that runs past
+error is never a kill, and ``run --remove``, which ``make mutants-all``
+passes, moves the row to ``removed.tsv``. A stage that runs past
 its wall-clock limit (``--timeout``, 2,400 s) is not a kill either and is
 reported as a time-out.
 

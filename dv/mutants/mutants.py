@@ -710,7 +710,16 @@ def run(args):
         return ident, verdict
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(one, todo))
+        verdicts = dict(pool.map(one, todo))
+
+    # Move the rows that did not build out of the table, with the reason
+    unbuilt = {ident: "does not build, see build/mutants/" + ident + "/test.log"
+               for ident, verdict in verdicts.items() if verdict == "build error"}
+    if unbuilt and args.remove:
+        write_table(remove_rows(read_table(), set(unbuilt), unbuilt))
+        for ident in unbuilt:
+            print(f"{ident} does not build, row moved to {REMOVED.name}")
+        rows = [row for row in rows if row["id"] not in unbuilt]
     return report(rows)
 
 
@@ -782,6 +791,7 @@ def main():
     run_parser.add_argument("--top", action="store_true", help="run the top-level tests on unit-stage survivors")
     run_parser.add_argument("--resume", action="store_true", help="keep earlier results and run only the rest")
     run_parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+    run_parser.add_argument("--remove", action="store_true", help="move rows that do not build to removed.tsv")
     run_parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one stage in seconds")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--python", default=sys.executable)
