@@ -360,7 +360,10 @@ The unit tests kill 19 of the 30 rows. Two tests in
   them.
 
 Both compare every token with the model. The remaining nine rows survive and
-carry their reason in the table.
+carry their reason in the table. The sample was run again after the campaign
+(``mutants.py run``, the first step of ``make mutants``), on the RTL with the
+RAM mapping change of fol_jobq, and gave the same verdicts: 21 killed and the
+nine rows below explained.
 
 .. list-table::
    :header-rows: 1
