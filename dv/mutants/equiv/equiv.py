@@ -77,6 +77,96 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M40": {
+        "module": "fol_ilv",
+        "unmatched": ["wr_idx_exp_r"],
+        "observers": [
+            "(* keep *) logic [CODED_W-1:0] wr_idx_seen;",
+            "assign wr_idx_seen = wr_top_r ? '0 : wr_idx_exp_r;",
+        ],
+        "seq": 1,
+    },
+    "M47": {
+        "module": "fol_ilv",
+        "unmatched": ["fl_done_cnt_r"],
+        "observers": [
+            "(* keep *) logic [BYTE_W:0] fl_done_live;",
+            "assign fl_done_live = (fl_busy_r || fl_chk_r) ? fl_done_cnt_r : '0;",
+        ],
+        "seq": 1,
+    },
+    "M89": {
+        "module": "fol_out",
+        "unmatched": ["comp_err_r", "comp_err_nxt"],
+        "observers": [],
+        "seq": 1,
+    },
+    "M49": {
+        "module": "fol_ilv",
+        "unmatched": ["crc_r"],
+        "observers": [
+            "(* keep *) logic [15:0] crc_live;",
+            "assign crc_live = (outer_r || done_pend_r) ? crc_r : '0;",
+        ],
+        "seq": 1,
+    },
+    "M50": {
+        "module": "fol_ilv_chk",
+        "sby": "m50.sby",
+    },
+    "M125": {
+        "module": "fol_siso_ctrl",
+        "unmatched": ["lq_pilot_r", "o_buf_wr_data"],
+        "observers": [
+            "(* keep *) entry_t buf_wr_data_live;",
+            "assign buf_wr_data_live = o_buf_wr_en ? o_buf_wr_data : '0;",
+        ],
+        "seq": 1,
+    },
+    "M129": {
+        "module": "fol_siso_ctrl",
+        "unmatched": ["lane_buf_r", "o_tag"],
+        "observers": [
+            "(* keep *) tag_t [NUM_LANES-1:0] tag_live;",
+            "(* keep *) logic [NUM_LANES-1:0] lane_buf_live;",
+            "for (genvar l = 0; l < NUM_LANES; l++) begin : g_live",
+            "  assign tag_live[l] = o_tag[l].valid ? o_tag[l] : '0;",
+            "  assign lane_buf_live[l] = lane_busy_r[l] && lane_buf_r[l];",
+            "end",
+        ],
+        "seq": 1,
+    },
+    "M77": {
+        "module": "fol_jobq",
+        "unmatched": ["u_fetch.err_r", "u_fetch.o_err", "fetch_err"],
+        "observers": [
+            "(* keep *) logic err_live;",
+            "assign err_live = busy_r && err_r;",
+        ],
+        "seq": 1,
+    },
+    "M176": {
+        "module": "fol_spill_ring",
+        "unmatched": ["op_ch_r"],
+        "observers": [
+            "(* keep *) logic [CH_W-1:0] op_ch_live;",
+            "assign op_ch_live = (op_step_r != '0) ? op_ch_r : '0;",
+        ],
+        "seq": 1,
+    },
+    "M152": {
+        "module": "fol_siso_out",
+        "unmatched": ["ou4_last_r", "ou5_last_r", "ou6_last_r"],
+        "observers": [
+            "(* keep *) logic ou4_last_live;",
+            "assign ou4_last_live = ou4_valid_r && ou4_last_r;",
+            "(* keep *) logic ou5_last_live;",
+            "assign ou5_last_live = ou5_valid_r && ou5_last_r;",
+            "(* keep *) logic ou6_last_live;",
+            "assign ou6_last_live = ou6_valid_r && ou6_last_r;",
+        ],
+        "seq": 1,
+    },
 }
 
 
@@ -186,10 +276,12 @@ def prove(row):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("ids", nargs="*", help="mutant ids; all with a proof when empty")
+    parser.add_argument("ids", nargs="*", help="mutant ids; those of the CI sample with a proof when empty")
+    parser.add_argument("--all", action="store_true", help="every row with a proof")
     args = parser.parse_args()
     rows = {row["id"]: row for row in mutants.read_table()}
-    ids = args.ids or sorted(PROOFS)
+    sample = [name for name in PROOFS if args.all or rows.get(name, {}).get("in_ci") == "yes"]
+    ids = args.ids or sorted(sample, key=lambda name: int(name[1:]))
     unknown = [name for name in ids if name not in PROOFS or name not in rows]
     if unknown:
         print(f"equiv: no proof set up for {' '.join(unknown)}")
