@@ -8,7 +8,7 @@ export TMPDIR := /tmp
 LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
-.PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test model-test clean \
+.PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
 	link link-fixed link-sync link-fade
 
 all: ci
@@ -64,8 +64,17 @@ ram-report:
 synth: ram-report
 	bash syn/synth.sh
 
+# Every simulation of the suite writes its coverage counts here
+COVERAGE_DATA := $(BUILD)/coverage/data
+
 test:
-	$(PYTHON) -m pytest -n $(JOBS) --dist load -q -rA --durations=25 dv
+	rm -rf $(COVERAGE_DATA)
+	FOL_COVERAGE_DIR=$(abspath $(COVERAGE_DATA)) \
+	  $(PYTHON) -m pytest -n $(JOBS) --dist load -q -rA --durations=25 dv
+
+# Merge the counts of the last make test and check them against their targets
+coverage:
+	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(BUILD)/coverage
 
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --python $(abspath $(PYTHON))

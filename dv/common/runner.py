@@ -16,6 +16,14 @@ RTL_OVERRIDE = os.environ.get("FOL_RTL_DIR")
 # Assertion modules bound into units from outside rtl/
 SVA = ROOT / "dv" / "sva"
 
+# make test sets this folder, and every simulation then writes its line,
+# branch, toggle and cover-point counts there for make coverage
+COVERAGE_DIR = os.environ.get("FOL_COVERAGE_DIR")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+
+# Parameters that tell the lean build from the default one
+BUILD_PARAMETERS = ("FADE_EN", "MAXSTAR_EN")
+
 VERILATOR_ARGS = [
     "--assert",
     "--x-assign",
@@ -41,9 +49,14 @@ def rtl_files(file_list="fol.f"):
 
 
 def sva_binds(sources):
-    """Bind files of dv/sva/ whose unit (file name less _sva) is among the sources."""
+    """Assertion (_sva) and cover (_cov) bind files of dv/sva/ whose unit is among the sources."""
     units = {Path(source).stem for source in sources}
-    return [path for path in sorted(SVA.glob("*_sva.sv")) if path.stem[: -len("_sva")] in units]
+    binds = []
+    for path in sorted(SVA.glob("*.sv")):
+        unit, _, kind = path.stem.rpartition("_")
+        if kind in ("sva", "cov") and unit in units:
+            binds.append(path)
+    return binds
 
 
 def _redirect(source):
@@ -62,6 +75,37 @@ def _redirect(source):
 PORTS_ONLY_ARGS = ["--no-public-flat-rw", str(ROOT / "dv" / "tb" / "fol_tb_top.vlt"), "-CFLAGS", "-O2"]
 
 
+def coverage_build(toplevel, sources, parameters):
+    """Name the product build that a simulation's coverage counts for.
+
+    A testbench whose top carries the build parameters counts for the build
+    they select. Any other testbench runs the same RTL in both builds.
+    """
+    if any(str(parameters.get(name, 1)) == "0" for name in BUILD_PARAMETERS):
+        return "lean"
+    for source in sources:
+        path = Path(source)
+        if path.stem == toplevel:
+            text = path.read_text()
+            if any(f"parameter bit {name}" in text for name in BUILD_PARAMETERS):
+                return "default"
+    return "common"
+
+
+_coverage_runs = 0
+
+
+def coverage_plusargs(toplevel, sources, parameters, build_name, test_module, testcase):
+    """Return the plusarg that names this simulation's own coverage file."""
+    global _coverage_runs
+    _coverage_runs += 1
+    folder = Path(COVERAGE_DIR).resolve() / coverage_build(toplevel, sources, parameters)
+    folder.mkdir(parents=True, exist_ok=True)
+    stem = "-".join([build_name.replace("/", "_"), test_module, testcase or "all", str(os.getpid()),
+                     str(_coverage_runs)])
+    return [f"+verilator+coverage+file+{folder / stem}.dat"]
+
+
 def run(
     toplevel,
     sources,
@@ -75,7 +119,12 @@ def run(
     extra_args=None,
 ):
     """Build toplevel into build/<build_name> and run test_module against it."""
-    build_dir = BUILD / build_name
+    build_dir = BUILD / "cov" / build_name if COVERAGE_DIR else BUILD / build_name
+    build_args = VERILATOR_ARGS + list(extra_args or [])
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE_DIR:
+        build_args += COVERAGE_ARGS
+        plusargs += coverage_plusargs(toplevel, sources, parameters or {}, build_name, test_module, testcase)
     runner = get_runner("verilator")
     print(f"runner: building {toplevel} in {build_dir}", flush=True)
 
@@ -89,7 +138,7 @@ def run(
             hdl_toplevel=toplevel,
             build_dir=str(build_dir),
             parameters=parameters or {},
-            build_args=VERILATOR_ARGS + list(extra_args or []),
+            build_args=build_args,
             timescale=("1ns", "1ps"),
         )
     print(f"runner: built {toplevel}", flush=True)
@@ -107,7 +156,7 @@ def run(
         test_dir=str(test_dir),
         testcase=testcase,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=env,
     )
     total, failed = get_results(results)
