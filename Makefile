@@ -16,6 +16,7 @@ all: ci
 ci: lint elab ram-report formal
 	$(MAKE) --no-print-directory -j2 test synth-lean
 	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory coverage
 
 lint: lint-default lint-lean
 

@@ -151,6 +151,167 @@ engine spent 9.58 cycles per information bit per iteration at K = 1,024 and
 be busy about 49 % of the time, and the worst latency stays below the
 burst period of 48.2 ms, so the decoder side keeps up with the full load.
 
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator line, branch, toggle and
+user coverage (``--coverage-line --coverage-toggle --coverage-user``) in
+``build/cov/`` and each simulation writes its counts to a file of its own in
+``build/coverage/data/``. ``make coverage`` then merges them with
+``verilator_coverage`` and reports the figures of the last ``make test``. It
+does not run the tests itself, so run ``make test`` first. Test runs that
+leave ``FOL_COVERAGE_DIR`` unset, such as a single pytest call or a mutant
+run, build without coverage in ``build/``.
+
+The data of each simulation counts for the build it ran. A testbench whose
+top has the ``FADE_EN`` or ``MAXSTAR_EN`` parameter counts for the default
+build when both are 1 and for the lean build when either is 0. Every other
+unit testbench runs RTL that is the same in both builds and counts for both.
+A point is hit when any instance of its module hits it in any test of the
+build, so the figures are over the union of unit and top-level tests. The
+load test of ``dv/load/`` runs its own binary and is not counted.
+
+The counts come from Verilator, so the terms are Verilator's:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Figure
+     - Points counted
+   * - Lines
+     - statement blocks, ``else if`` arms and case items (``v_line``)
+   * - Branches
+     - both arms of every ``if`` and of every ``?:`` operator (``v_branch``)
+   * - Toggles
+     - every bit of every signal up to 256 bits wide, 0 to 1 and 1 to 0
+       counted apart (``v_toggle``)
+   * - Cover points
+     - every ``cover property`` of the bind files ``dv/sva/*_cov.sv``
+
+Code in a generate branch that a build does not elaborate has no points in
+that build, so a parameter the build does not use needs no waiver.
+
+Targets
+~~~~~~~
+
+``make coverage`` fails when any of these is not met in either build:
+
+* at least 95 % of the line points and 95 % of the branch points of every
+  unit, after waivers;
+* every bit of every port of ``fol_tb_top`` toggles both ways;
+* every cover point is hit in the default build (the lean count is printed
+  beside it);
+* every waiver matches a missed point.
+
+A missing or empty data file, a line of a data file that does not parse, a
+unit or a shipped RTL file without points and an RTL file that belongs to no
+unit fail too. The units are those of the architecture. The shared modules
+count for the unit that uses them (``fol_fifo`` for fol_ingress,
+``fol_cordic`` for fol_acq, ``fol_div`` for fol_mf), ``fol_pkg``,
+``fol_top`` and ``fol_axi_wr_arb`` form ``top`` and the RAM wrappers form
+``ram``.
+
+The report lists every missed line and branch point in
+``build/coverage/misses_<build>.txt``, and ``build/coverage/annotate_<build>/``
+holds the sources annotated by ``verilator_coverage``.
+
+Waivers
+~~~~~~~
+
+A missed point can be waived in ``dv/coverage/waivers.tsv`` only for one of
+these reasons:
+
+* ``unreachable``: the point cannot be reached by construction, such as the
+  ``default`` item of a case that lists every state;
+* ``assertion``: the code exists only to check an assertion;
+* ``parameter``: the code serves a parameter value the build does not use.
+
+A line or branch waiver names the file, the point type and text of the
+point's source line, so it follows the line when the file is edited. A port
+toggle waiver names ``fol_tb_top.sv`` and a port or one bit of it (for
+example ``m_axi_bid[1]``). The reason is written beside each waiver.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are bound into the units from ``dv/sva/`` and are not part
+of the RTL. They sample unit ports where they can. The job locations at a
+channel reset, the full queue, the pending slot and the symbol write errors
+read internal state of fol_spill, fol_spill_wr and fol_jobq.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 50
+
+   * - Cover point
+     - Bound into
+     - Hit when
+   * - ``c_status_ok`` to ``c_status_fetch_error``
+     - fol_out
+     - a result of each status is taken
+   * - ``c_early_stop``, ``c_iteration_limit``
+     - fol_out
+     - a decoded result stopped early, or ran to its iteration limit
+   * - ``c_out_b_okay``, ``c_out_b_slverr``, ``c_out_b_decerr``
+     - fol_out
+     - a result write gets OKAY, SLVERR or DECERR
+   * - ``c_spill_b_okay``, ``c_spill_b_slverr``, ``c_spill_b_decerr``
+     - fol_spill
+     - a spill write gets OKAY, SLVERR or DECERR
+   * - ``c_fetch_r_okay``, ``c_fetch_r_slverr``, ``c_fetch_r_decerr``
+     - fol_jobq
+     - a fetch beat comes with OKAY, SLVERR or DECERR
+   * - ``c_spill_error_mid_burst``
+     - fol_spill_wr
+     - a symbol write, sent while its burst is still arriving, gets an error
+   * - ``c_llr_saturated_positive``, ``c_llr_saturated_negative``
+     - fol_spill
+     - a spilled LLR is +31, or -31 or below
+   * - ``c_false_alarm``
+     - fol_top
+     - a detection on preamble-like noise is dropped by the lead check
+   * - ``c_reset_at_burst_end``
+     - fol_spill
+     - a channel's reset token follows the token of its burst's last symbol
+   * - ``c_reprofile_at_burst_end``
+     - fol_regs_prof
+     - a burst gives its profile copy back in the cycle a commit flips that
+       profile's current copy
+   * - ``c_reset_job_awaiting_response``
+     - fol_spill_wr
+     - a channel is reset while its header write waits for the response
+   * - ``c_reset_job_pending``
+     - fol_spill
+     - a channel is reset while its job waits in the pending slot
+   * - ``c_reset_job_queued``, ``c_reset_job_fetching``,
+       ``c_reset_job_decoding``
+     - fol_jobq
+     - a channel is reset while its job is in the queue, being fetched
+       (ring address, read request or data beats) or being decoded
+   * - ``c_queue_full``, ``c_pending_drop``, ``c_ring_full``
+     - fol_jobq, fol_spill
+     - the job queue holds 64 entries, a burst is dropped for an occupied
+       pending slot, a burst is dropped for a full ring
+   * - ``c_both_copies_in_use``
+     - fol_regs_prof
+     - both copies of a profile have holders at once
+   * - ``c_k_min``, ``c_k_max``
+     - fol_siso
+     - a job with K = 64 or K = 1,024 starts decoding
+   * - ``c_pilots_none``, ``c_pilots_max``, ``c_pilots_densest``,
+       ``c_segment_max``
+     - fol_siso
+     - a job starts with P = 0, with P = 16, with D = 8P, or with D = 255
+   * - ``c_short_last_window``
+     - fol_siso
+     - an inner half starts on a spilled stream whose length is not a
+       multiple of 32, so its last window is shorter and the inner trellis is
+       not terminated
+
+EXOKAY has no cover point, because a subordinate may return it only to an
+exclusive access and the block makes none.
+
 Mutants
 -------
 

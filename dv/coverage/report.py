@@ -151,13 +151,19 @@ def source_line(name, number, cache={}):
 
 
 def waived(key, waivers):
-    """A waiver matches a point of its file and type whose source line (or toggle name) holds its text."""
+    """Match a point of the waiver's file and type whose source line holds its text.
+
+    A toggle waiver names one bit of a harness port, or the whole port.
+    """
     name, number, _, kind, comment = key
     for waiver in waivers:
         if waiver["file"] != name or waiver["type"] != kind:
             continue
-        subject = comment if kind == "toggle" else source_line(name, number)
-        if waiver["text"] in subject:
+        if kind == "toggle":
+            matched = waiver["text"] in (comment, re.sub(r"\[\d+\]$", "", comment))
+        else:
+            matched = waiver["text"] in source_line(name, number)
+        if matched:
             waiver["used"] = True
             return True
     return False
@@ -247,10 +253,12 @@ def report_build(build, data, out, waivers):
             raise CheckError(f"{build}: unparsed toggle point {comment!r}")
         bits[match.group(1)][match.group(2)] = count
     dead = sorted(bit for bit, ways in bits.items() if not (ways.get("0->1") and ways.get("1->0")))
-    print(f"coverage: {len(bits) - len(dead)} of {len(bits)} top-level port bits toggle both ways",
-          flush=True)
+    excused = [bit for bit in dead if waived((f"{HARNESS}.sv", 0, "", "toggle", bit), waivers)]
+    print(f"coverage: {len(bits) - len(dead)} of {len(bits)} top-level port bits toggle both ways, "
+          f"{len(excused)} waived", flush=True)
     for bit in dead:
-        failures.append(f"{build}: port bit {bit} does not toggle both ways")
+        if bit not in excused:
+            failures.append(f"{build}: port bit {bit} does not toggle both ways")
 
     return failures, user
 
