@@ -101,8 +101,9 @@ def coverage_plusargs(toplevel, sources, parameters, build_name, test_module, te
     _coverage_runs += 1
     folder = Path(COVERAGE_DIR).resolve() / coverage_build(toplevel, sources, parameters)
     folder.mkdir(parents=True, exist_ok=True)
-    stem = "-".join([build_name.replace("/", "_"), test_module, testcase or "all", str(os.getpid()),
-                     str(_coverage_runs)])
+    # A list of test cases is named by its first one
+    cases = [testcase] if isinstance(testcase, str) else list(testcase or ["all"])
+    stem = "-".join([build_name.replace("/", "_"), test_module, cases[0], str(os.getpid()), str(_coverage_runs)])
     return [f"+verilator+coverage+file+{folder / stem}.dat"]
 
 
