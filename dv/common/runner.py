@@ -19,7 +19,9 @@ SVA = ROOT / "dv" / "sva"
 # make test sets this folder, and every simulation then writes its line,
 # branch, toggle and cover-point counts there for make coverage
 COVERAGE_DIR = os.environ.get("FOL_COVERAGE_DIR")
-COVERAGE_ARGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+# Split functions, because the one that registers the top level's coverage
+# points otherwise takes g++ about 8 CPU minutes at -O2 instead of 30 s
+COVERAGE_ARGS = ["--coverage-line", "--coverage-toggle", "--coverage-user", "--output-split-cfuncs", "1000"]
 
 # Parameters that tell the lean build from the default one
 BUILD_PARAMETERS = ("FADE_EN", "MAXSTAR_EN")
