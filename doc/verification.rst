@@ -312,6 +312,109 @@ read internal state of fol_spill, fol_spill_wr and fol_jobq.
 EXOKAY has no cover point, because a subordinate may return it only to an
 exclusive access and the block makes none.
 
+Results
+~~~~~~~
+
+The figures below are those of ``make coverage`` over the data of one pass
+of every unit and top-level testbench at commit 8813d6a plus the new burst
+format test. The pass was not one ``make test``. The machine was shared and
+heavily loaded, so the suite was stopped and restarted three times and the
+data of the runs that had finished was kept. The load test and the model
+tests were not part of it, and ``--output-split-cfuncs`` was added to the
+coverage builds after these runs. Percentages are of line and branch points
+after waivers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Unit
+     - Lines, default
+     - Branches, default
+     - Lines, lean
+     - Branches, lean
+   * - ingress
+     - 100.0 %
+     - 100.0 %
+     - 100.0 %
+     - 100.0 %
+   * - acq
+     - 94.6 %, missed
+     - 100.0 %
+     - 94.6 %, missed
+     - 100.0 %
+   * - sync
+     - 92.2 %, missed
+     - 100.0 %
+     - 92.2 %, missed
+     - 100.0 %
+   * - fade
+     - 79.7 %, missed
+     - 90.8 %, missed
+     - not built
+     - not built
+   * - mf
+     - 88.1 %, missed
+     - 96.4 %
+     - 88.1 %, missed
+     - 96.4 %
+   * - spill
+     - 100.0 %
+     - 98.0 %
+     - 100.0 %
+     - 98.0 %
+   * - jobq
+     - 100.0 %
+     - 98.6 %
+     - 100.0 %
+     - 98.6 %
+   * - siso
+     - 98.5 %
+     - 99.5 %
+     - 98.5 %
+     - 98.9 %
+   * - ilv
+     - 98.4 %
+     - 100.0 %
+     - 98.4 %
+     - 100.0 %
+   * - out
+     - 100.0 %
+     - 100.0 %
+     - 100.0 %
+     - 100.0 %
+   * - regs
+     - 98.5 %
+     - 97.5 %
+     - 97.0 %
+     - 95.0 %
+   * - top
+     - 100.0 %
+     - 100.0 %
+     - 100.0 %
+     - 93.8 %, missed
+   * - ram
+     - 100.0 %
+     - 100.0 %
+     - 100.0 %
+     - 100.0 %
+   * - whole block
+     - 95.6 %
+     - 98.3 %
+     - 96.6 %
+     - 98.6 %
+
+The front-end units fol_acq, fol_sync, fol_fade and fol_mf miss the target
+and have no waivers or new tests yet. The lean build misses the branch where
+spill and result writes ask for the write address channel in the same cycle
+(``fol_axi_wr_arb.sv``), which only default-build tests reach. Of the 412 bits
+of the harness ports, 356 toggle both ways in the default build and 29 are
+waived as tied off. The other 27 (high and low address bits, some write
+strobes and length bits, ``apb_paddr[0]``, two ``apb_pprot`` bits and three
+unused sample bits) need tests. Every cover point is hit in the default build
+except ``c_reprofile_at_burst_end`` and ``c_ring_full``. The waiver file
+holds 16 waivers (5 lines, 11 port signals).
+
 Mutants
 -------
 
