@@ -64,6 +64,29 @@ ram-report:
 synth: ram-report
 	bash syn/synth.sh
 
+# Layout of one unit on the stock flow, outside CI
+.PHONY: pnr
+
+UNIT ?=
+PNR_CORES ?= 4
+PNR_WORK = $(abspath $(BUILD)/pnr/$(UNIT))
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/pnr_config.mk) FOL_SRC=$(CURDIR) FOL_UNIT=$(UNIT) \
+	NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK)
+
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: FAIL, name the unit with UNIT=<module>"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FAIL, FLOW_HOME does not point to ORFS"; exit 1; }
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	@echo "pnr: $(UNIT), synthesis to final report (build/pnr/$(UNIT)/flow.log)"
+	@TERM=xterm $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
+	  { tail -n 20 $(PNR_WORK)/flow.log; echo "pnr: $(UNIT) FAIL, flow stopped"; exit 1; }
+	@echo "pnr: $(UNIT), sign-off figures (build/pnr/$(UNIT)/check.log)"
+	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check \
+	  > $(PNR_WORK)/check.log 2>&1 || true
+	@grep "^pnr: " $(PNR_WORK)/check.log || true
+	@grep -q "^pnr: $(UNIT) PASS" $(PNR_WORK)/check.log
+
 test:
 	$(PYTHON) -m pytest -n $(JOBS) --dist load -q -rA --durations=25 dv
 

@@ -1,0 +1,38 @@
+# Foligno-RX unit timing constraints
+
+# Core clock, 320 MHz in picoseconds
+set clock_period 3125
+create_clock -name core_clock -period $clock_period [get_ports i_clk]
+
+# Port budget, the same for every unit
+# A unit may spend at most 30 % of the period between a register and an output,
+# or between an input and a register. Two units joined at the top then leave
+# 40 % of the period for the wires and buffers between them.
+set unit_share 0.30
+set port_max [expr {$clock_period * (1.0 - $unit_share)}]
+
+# Every output must hold for 2 % of the period after the clock edge, which is
+# the earliest that every input expects a change. The negative minimum output
+# delay sets that hold requirement at the output.
+set hold_share 0.02
+set port_min [expr {$clock_period * $hold_share}]
+
+# Apply the budget to every port
+set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+set_input_delay -max $port_max -clock core_clock $data_inputs
+set_input_delay -min $port_min -clock core_clock $data_inputs
+set_output_delay -max $port_max -clock core_clock [all_outputs]
+set_output_delay -min [expr {-$port_min}] -clock core_clock [all_outputs]
+
+# Paths straight through a unit
+# A combinational path from an input to an output (a ready signal, or a compare
+# against a configuration field) sits between the output budget of one unit and
+# the input budget of the next, so it may take 25 % of the period. The maximum
+# delay includes both external delays, which leaves that 25 % inside the unit.
+set through_share 0.25
+set through_max [expr {2 * $port_max + $clock_period * $through_share}]
+set_max_delay $through_max -from $data_inputs -to [all_outputs]
+
+# Drive and load ports like a small buffer of a neighbouring unit
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 1.0 [all_outputs]
