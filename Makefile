@@ -87,6 +87,13 @@ pnr:
 	@grep "^pnr: " $(PNR_WORK)/check.log || true
 	@grep -q "^pnr: $(UNIT) PASS" $(PNR_WORK)/check.log
 
+# Reset of the laid-out netlist from X in Icarus
+.PHONY: pnr-gate
+
+pnr-gate:
+	@test -n "$(UNIT)" || { echo "gate: FAIL, name the unit with UNIT=<module>"; exit 1; }
+	$(PYTHON) dv/gate/run_gate.py --unit $(UNIT) --build $(BUILD)/gate
+
 test:
 	$(PYTHON) -m pytest -n $(JOBS) --dist load -q -rA --durations=25 dv
 
