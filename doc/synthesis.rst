@@ -486,3 +486,133 @@ The following checks belong to later stages and were not run by
 - maximum transition and capacitance checks, which need the buffering that
   placement adds
 - gate-level simulation of the synthesized netlist
+
+Layout
+======
+
+The whole block, at about 270,000 cells, is more than the stock flow can
+place and route in the 24 GB of a build machine, so it is laid out one unit
+at a time. ``make pnr UNIT=<unit>`` synthesizes the named unit as its own top,
+with its RAM wrappers mapped to macros exactly as in ``make synth``, and takes
+it through the stock ORFS flow: floorplan with macro placement, power grid,
+placement, clock tree, global and detailed routing, and the final report. A
+check then reads the routed design and fails the target on negative setup or
+hold slack at either corner, on router DRC violations, on unrouted nets, or on
+any report it cannot find or read.
+
+Running the layout
+------------------
+
+You need the same tools as for ``make synth``, with KLayout for the final
+GDS merge.
+
+.. code-block:: text
+
+   make pnr UNIT=fol_siso                  # layout and check, 4 threads
+   make pnr UNIT=fol_ilv PNR_CORES=8       # more threads for the flow
+   make pnr-gate UNIT=fol_siso             # reset of the routed netlist from X
+
+Each run starts from an empty ``build/pnr/<unit>/`` and writes the files
+below. The final database is ``results/asap7/pnr_<unit>/base/6_final.odb``
+in that folder. Run one layout at a time on a 24 GB machine, because the
+larger units take up to PEAK_TBD GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``flow.log``
+     - output of every flow step
+   * - ``check.log``
+     - the sign-off figures, one line each, and the verdict on the last line
+   * - ``logs/``, ``reports/``, ``results/``
+     - the ORFS work area, with the report of every step
+
+The settings are in ``syn/pnr_config.mk``. They follow ``syn/config.mk``
+(slang front end, ``SYNTH_ARGS = -noabc``, WC and BC corners, empty GDS for
+the ``fake`` macros, the macro libraries added to both corners) with these
+differences:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HIERARCHICAL``
+     - 0
+     - the unit is flattened, because its area is not split further
+   * - ``CORE_UTILIZATION``
+     - 40 %, 4 % for ``fol_out``
+     - every unit has close to 4,000 pins, because ``i_cfg`` carries the
+       whole register set, and the die edge must hold them
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - the platform default
+   * - ``MACRO_PLACE_HALO``
+     - 2 µm by 2 µm
+     - room for the macro power straps and pin access
+
+Port budget
+-----------
+
+``syn/pnr_constraint.sdc`` is the same for every unit. It has one clock of
+3,125 ps on ``i_clk`` and gives every port the same share of the period. A
+unit may spend at most 30 % of the period (937.5 ps) between a register and
+an output, or between an input and a register. Two units joined at the top
+therefore leave 40 % of the period for the wires and buffers between them,
+so units that each meet their own budget also meet timing together, provided
+the top-level clock tree reaches their ``i_clk`` pins with less skew than
+that margin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Constraint
+     - Ports
+     - Value
+   * - Clock ``core_clock``
+     - ``i_clk``
+     - 3,125 ps
+   * - Input delay, maximum
+     - every input but ``i_clk``
+     - 2,187.5 ps (70 %)
+   * - Input delay, minimum
+     - every input but ``i_clk``
+     - 62.5 ps (2 %)
+   * - Output delay, maximum
+     - every output
+     - 2,187.5 ps (70 %)
+   * - Output delay, minimum
+     - every output
+     - −62.5 ps
+   * - Maximum delay, input to output
+     - every input to every output
+     - 5,156.25 ps
+   * - Driving cell
+     - every input but ``i_clk``
+     - ``BUFx2_ASAP7_75t_R``
+   * - Load
+     - every output
+     - 1 fF
+
+The minimum delays make hold compose in the same way. Every output must hold
+its value for 62.5 ps after the clock edge, and every input is checked
+against a change 62.5 ps after the edge.
+
+The input-to-output maximum delay is the one timing exception. Some outputs
+depend on an input through logic alone (``o_res_ready`` of ``fol_out`` on
+``i_quiesce`` and the ring size in ``i_cfg``). Such a path sits between the
+output budget of one unit and the input budget of the next, and the two port
+delays alone would leave it no time. The exception includes both port delays
+and leaves 25 % of the period (781.25 ps) inside the unit, so a chain of three
+units still leaves 15 % for the wires.
+
+Results
+-------
+
+RESULTS_TBD

@@ -40,8 +40,8 @@ puts "pnr: $unit, routed design and parasitics loaded"
 
 # Time setup and hold at both corners
 foreach corner $corners {
-  foreach {check min_max} {setup -max hold -min} {
-    set path [lindex [find_timing_paths -corner $corner $min_max -group_path_count 1] 0]
+  foreach {check min_max} {setup max hold min} {
+    set path [lindex [find_timing_paths -corner $corner -path_delay $min_max -group_path_count 1] 0]
     if { $path == "" } {
       fail "no $check path at corner $corner"
       continue
@@ -74,7 +74,8 @@ set std_count 0
 set macro_count 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [$master isFiller] || [$master getType] == "CORE_WELLTAP" || [$master isEndCap] } {
+  if { [$master isFiller] || [string match "CORE_WELLTAP" [$master getType]] ||
+      [string match "ENDCAP*" [$master getType]] } {
     continue
   }
   set area [expr { double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
@@ -137,9 +138,7 @@ if { [require_file $route_log] } {
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_power_activity -input_ports $data_inputs -activity $input_activity -duty 0.5
 foreach corner $corners {
-  array unset keys
-  set keys(-corner) $corner
-  set power [sta::design_power [sta::parse_scene keys]]
+  set power [sta::design_power [sta::find_scene $corner]]
   set total [lindex $power 3]
   if { ![string is double -strict $total] } {
     fail "power at corner $corner not a number ($total)"
@@ -154,6 +153,10 @@ set elapsed 0.0
 set peak 0
 set stages 0
 foreach log [lsort [glob -nocomplain $::env(LOG_DIR)/\[1-6\]_*.log]] {
+  if { [string match "*.tmp.log" $log] } {
+    fail "step log [file tail $log] not finished"
+    continue
+  }
   set fh [open $log r]
   set text [read $fh]
   close $fh
