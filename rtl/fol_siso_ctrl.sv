@@ -179,13 +179,16 @@ module fol_siso_ctrl
   // Input loader
   // ---------------------------------------------------------------------------
 
-  // A buffer half is free once every reader of the window two back is done
+  // A buffer half is free once every reader of the window two back is done.
+  // The loader compares the counts as of the last cycle, not this cycle's
+  // lane issue, so its read enables leave the unit within the port budget.
+  // A half can therefore be refilled one cycle later than it frees.
   always_comb begin
     if (cfg_r.outer) begin
-      ld_free = (ld_win_r < 2) || (bwd_iss_now + 1'b1 >= ld_win_r);
+      ld_free = (ld_win_r < 2) || (bwd_iss_r + 1'b1 >= ld_win_r);
     end else begin
-      ld_free = ((ld_win_r < 2) || (fwd_iss_now + 1'b1 >= ld_win_r)) &&
-          ((ld_win_r < 3) || (warm_iss_now + WIN_IDX_W'(2) >= ld_win_r));
+      ld_free = ((ld_win_r < 2) || (fwd_iss_r + 1'b1 >= ld_win_r)) &&
+          ((ld_win_r < 3) || (warm_iss_r + WIN_IDX_W'(2) >= ld_win_r));
     end
   end
 
