@@ -84,6 +84,9 @@ module fol_ilv
   logic      [ EXT_ADDR_W-1:0] ext_rd_addr;
   logic      [ EXT_ADDR_W-1:0] ext_wr_addr;
   logic      [      EXT_W-1:0] ext_rd_data;
+  logic                        ext_wr_en_r;
+  logic      [ EXT_ADDR_W-1:0] ext_wr_addr_r;
+  logic      [      EXT_W-1:0] ext_wr_data_r;
 
   // Decision collection and flush
   logic                        dec_take;
@@ -175,7 +178,10 @@ module fol_ilv
     end
   end
 
-  assign ext_rd_addr = outer_r ? EXT_ADDR_W'(pi_r) : EXT_ADDR_W'(i_apri_rd_idx);
+  // An inner half reads in index order, so the store is addressed from the
+  // read counter, which equals i_apri_rd_idx on every read. That keeps the
+  // port out of the line mapping of the store.
+  assign ext_rd_addr = outer_r ? EXT_ADDR_W'(pi_r) : EXT_ADDR_W'(rd_idx_r);
   assign o_apri_rd_data = zero_apri_r ? '0 : ext_rd_data;
 
   // Snapshot the generator at each window top. The writes take the windows
@@ -234,6 +240,23 @@ module fol_ilv
 
   assign ext_wr_addr = outer_r ? EXT_ADDR_W'(wr_pi) : EXT_ADDR_W'(i_ext_wr_idx);
 
+  // Register the writes ahead of the store, so the port budget does not
+  // include the line mapping. A write lands one cycle later, which the next
+  // half cannot see, because its first read comes at least two cycles after
+  // the last write of this half.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ext_wr_en_r <= 1'b0;
+    end else begin
+      ext_wr_en_r <= i_ext_wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ext_wr_addr_r <= ext_wr_addr;
+    ext_wr_data_r <= i_ext_wr_data;
+  end
+
   fol_ram_1r1w #(
       .DEPTH(EXT_DEPTH),
       .WIDTH(EXT_W)
@@ -242,9 +265,9 @@ module fol_ilv
       .i_rd_en  (i_apri_rd_en),
       .i_rd_addr(ext_rd_addr),
       .o_rd_data(ext_rd_data),
-      .i_wr_en  (i_ext_wr_en),
-      .i_wr_addr(ext_wr_addr),
-      .i_wr_data(i_ext_wr_data)
+      .i_wr_en  (ext_wr_en_r),
+      .i_wr_addr(ext_wr_addr_r),
+      .i_wr_data(ext_wr_data_r)
   );
 
   // ---------------------------------------------------------------------------
