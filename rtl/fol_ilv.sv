@@ -467,6 +467,11 @@ module fol_ilv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apri_rd_en |-> i_apri_rd_idx == rd_idx_r)
   else $error("fol_ilv: read index %0d, expected %0d", i_apri_rd_idx, rd_idx_r);
 
+  a_rd_after_wr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_apri_rd_en && ext_wr_en_r |-> ext_rd_addr != ext_wr_addr_r)
+  else $error("fol_ilv: read of %0d while its registered write lands", ext_rd_addr);
+
   a_rd_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apri_rd_en |-> i_apri_rd_idx < n_r)
   else $error("fol_ilv: read index %0d beyond N", i_apri_rd_idx);
