@@ -612,6 +612,44 @@ delays alone would leave it no time. The exception includes both port delays
 and leaves 25 % of the period (781.25 ps) inside the unit, so a chain of three
 units still leaves 15 % for the wires.
 
+RTL changes for the port budget
+-------------------------------
+
+Two units had paths that fit the period in ``make synth`` but not the port
+budget. Both were pipelined in the RTL. The slacks below are from the timing
+report after floorplanning, with ideal clocks and no wires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 12 46
+
+   * - Unit
+     - Path
+     - Slack before (ps)
+     - Change
+   * - fol_siso
+     - ``u_ctrl.wr_full_r`` to ``o_apri_rd_en`` through the lane issue logic
+     - −271.1
+     - The loader compares the window counts of the last cycle
+       (``*_iss_r``), so its read enables come from registers. A buffer half
+       is refilled at most one cycle later than before.
+   * - fol_ilv
+     - ``i_ext_wr_idx`` to the write mask of ``u_ext_ram``, through the
+       snapshot select and the line mapping of the packed store
+     - −1,167.1
+     - The store's write port is registered, and inner-half reads are
+       addressed from the read counter ``rd_idx_r`` instead of
+       ``i_apri_rd_idx``. Assertions check that the two are equal on every
+       read and that no read meets its own registered write.
+
+After the ``fol_siso`` change, ``make test`` (``dv/tests/siso``) passes and
+the worst accepted burst (K = 80, D = 8, P = 1) takes 11.84 cycles per
+information bit per iteration, against the budget of 12. The
+``dv/tests/ilv`` tests pass after the ``fol_ilv`` change. Of the
+``fol_ilv`` slack, about 1 ns came from one gate driving 60 mask pins, which
+placement buffers. The logic alone took about 1,060 ps from the input, where
+an input may spend about 890 ps before the macro setup time.
+
 Results
 -------
 
