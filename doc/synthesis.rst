@@ -514,8 +514,9 @@ GDS merge.
 
 Each run starts from an empty ``build/pnr/<unit>/`` and writes the files
 below. The final database is ``results/asap7/pnr_<unit>/base/6_final.odb``
-in that folder. Run one layout at a time on a 24 GB machine, because the
-larger units take up to PEAK_TBD GB.
+in that folder. Run one layout at a time on a 24 GB machine, or two units of
+fewer than about 26,000 cells, because the memory of the flow grows with the
+cell count to about 18 GB at 60,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -653,4 +654,79 @@ an input may spend about 890 ps before the macro setup time.
 Results
 -------
 
-RESULTS_TBD
+No unit has been laid out to the end yet, so no sign-off figure is given
+here. The runs of ``fol_siso`` and ``fol_ilv`` were started with the RTL
+changes above, and those of ``fol_jobq``, ``fol_spill`` and ``fol_regs`` have
+not been started. When a run finishes, its ``check.log`` holds every figure of
+the table below, which is filled from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Taken from
+   * - Worst setup and hold slack, WC and BC
+     - the routed design with OpenRCX parasitics and propagated clocks
+   * - Die size, core utilization
+     - the die and core boxes, with standard cells and macros over the core
+       area
+   * - Standard-cell and macro area
+     - the cell footprints, without taps, end caps and fillers
+   * - Power, WC and BC
+     - OpenSTA with every data input toggling in 10 % of the cycles
+       (activity 0.1, duty 0.5), propagated through the logic
+   * - Router DRC violations
+     - the count of the last detailed-routing iteration
+   * - Unrouted nets
+     - signal nets of two or more pins without wires
+   * - Run time
+     - the sum of the flow step times and their peak memory
+
+The synthesis and floorplan steps of the two started units give these
+figures. The slack is from the floorplan timing report, with ideal clocks, no
+wires and the synthesized buffer chains, so it is no sign-off figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 18 18 14 20
+
+   * - Unit
+     - Cells
+     - Cell area (µm²)
+     - Macros
+     - Core (µm²)
+     - Setup slack after floorplan, WC (ps)
+   * - fol_siso
+     - 36,339
+     - 4,496.7
+     - 8 × fakeregfile_32x46, 817.2 µm²
+     - 13,198.5
+     - −2.7, a buffer chain on ``u_ctrl.o_cfg[56]`` to ``o_apri_rd_en``
+   * - fol_ilv
+     - 26,869
+     - 3,424.8
+     - 10 × fakeregfile_32x46, 1,021.4 µm²
+     - 11,093.8
+     - 92.3, ``i_ext_wr_idx[6]`` to ``pi_w_r[5]``
+
+The ``fol_siso`` path is 175 ps of logic behind a chain of 18 buffers that
+synthesis put on a net of about 180 loads. Placement rebuilds that net as a
+tree. The ``fol_ilv`` path runs from the write index through the snapshot
+select into the backward generator step, and it is the one to watch after
+placement.
+
+What the layout does not cover
+------------------------------
+
+- The top level is not assembled from the unit layouts, so the clock skew
+  between units and the wires between them are not timed. The port budget
+  leaves them 40 % of the period (15 % across a unit's input-to-output path).
+- Every unit's ``i_cfg`` port carries the whole register set. Most of its
+  bits are unused in any one unit, but each is a pin, and the pins set the
+  die size of the small units.
+- ``make pnr-gate`` runs the reset check on a routed netlist from X. It
+  holds every data input at 0 during and after reset and checks every
+  one-bit output in the eight cycles after reset. Multi-bit outputs are
+  listed but not judged. It has been run on the synthesized netlist of
+  ``fol_out`` only, where it passed, and not yet on a routed netlist.
