@@ -654,11 +654,48 @@ an input may spend about 890 ps before the macro setup time.
 Results
 -------
 
-No unit has been laid out to the end yet, so no sign-off figure is given
-here. The runs of ``fol_siso`` and ``fol_ilv`` were started with the RTL
-changes above, and those of ``fol_jobq``, ``fol_spill`` and ``fol_regs`` have
-not been started. When a run finishes, its ``check.log`` holds every figure of
-the table below, which is filled from it.
+Only ``fol_out``, the smallest unit with AXI ports, which served to bring up
+the flow, has been laid out to the end. The runs of ``fol_siso`` and
+``fol_ilv`` were started with the RTL changes above, and those of
+``fol_jobq``, ``fol_spill`` and ``fol_regs`` have not been started. The
+figures below were measured by the check of ``make pnr``. The run time was
+taken on a machine shared with other jobs at a load of about 30 on 8 cores,
+so it is several times what an idle machine needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - fol_out
+   * - Setup slack, WC
+     - 56.4 ps, ``o_comp_head[1]`` register to ``o_res_ready``
+   * - Setup slack, BC
+     - 439.7 ps, ``i_cfg[2128]`` to ``o_res_ready``
+   * - Hold slack, WC
+     - 19.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
+   * - Hold slack, BC
+     - 24.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
+   * - Die size, core utilization
+     - 102.80 × 102.80 µm, 4.8 %
+   * - Standard cells
+     - 3,759 cells, 482.7 µm²
+   * - Macros
+     - none
+   * - Power, WC and BC
+     - 0.520 mW and 0.826 mW
+   * - Router DRC violations, unrouted nets
+     - 0 and 0
+   * - Run time, peak memory
+     - 124.9 min, 5.2 GB
+   * - ``make pnr-gate`` on the routed netlist
+     - 11 one-bit outputs known in every cycle after reset, pass
+
+The die of ``fol_out`` is set by its 3,957 pins, not by its cells. Its
+tightest path is ``o_res_ready``, which depends on the ring state and
+on ``i_quiesce`` and the ring size in ``i_cfg`` through logic alone.
+
+Every figure of ``check.log`` is taken as follows.
 
 .. list-table::
    :header-rows: 1
@@ -728,5 +765,4 @@ What the layout does not cover
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
   one-bit output in the eight cycles after reset. Multi-bit outputs are
-  listed but not judged. It has been run on the synthesized netlist of
-  ``fol_out`` only, where it passed, and not yet on a routed netlist.
+  listed but not judged. It has been run on ``fol_out`` only.
