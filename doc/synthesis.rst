@@ -750,8 +750,9 @@ wires and the synthesized buffer chains, so it is no sign-off figure.
 The ``fol_siso`` path is 175 ps of logic behind a chain of 18 buffers that
 synthesis put on a net of about 180 loads. Placement rebuilds that net as a
 tree. The ``fol_ilv`` path runs from the write index through the snapshot
-select into the backward generator step, and it is the one to watch after
-placement.
+select into the backward generator step. After placement, still with ideal
+clocks, it has 27.0 ps, so it is the path to watch through clock tree and
+routing.
 
 What the layout does not cover
 ------------------------------
