@@ -9,7 +9,7 @@ LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 .PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
-	link link-fixed link-sync link-fade
+	link link-fixed link-sync link-fade link-acq
 
 all: ci
 
@@ -72,6 +72,36 @@ ram-report:
 
 synth: ram-report
 	bash syn/synth.sh
+
+# Layout of one unit on the stock flow, outside CI
+.PHONY: pnr
+
+UNIT ?=
+PNR_CORES ?= 4
+PNR_WORK = $(abspath $(BUILD)/pnr/$(UNIT))
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/pnr_config.mk) FOL_SRC=$(CURDIR) FOL_UNIT=$(UNIT) \
+	NUM_CORES=$(PNR_CORES) WORK_HOME=$(PNR_WORK)
+
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: FAIL, name the unit with UNIT=<module>"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FAIL, FLOW_HOME does not point to ORFS"; exit 1; }
+	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_WORK)
+	@echo "pnr: $(UNIT), synthesis to final report (build/pnr/$(UNIT)/flow.log)"
+	@TERM=xterm $(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 || \
+	  { tail -n 20 $(PNR_WORK)/flow.log; echo "pnr: $(UNIT) FAIL, flow stopped"; exit 1; }
+	@echo "pnr: $(UNIT), sign-off figures (build/pnr/$(UNIT)/check.log)"
+	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check \
+	  > $(PNR_WORK)/check.log 2>&1 || true
+	@grep "^pnr: " $(PNR_WORK)/check.log || true
+	@grep -q "^pnr: $(UNIT) PASS" $(PNR_WORK)/check.log
+
+# Reset of the laid-out netlist from X in Icarus
+.PHONY: pnr-gate
+
+pnr-gate:
+	@test -n "$(UNIT)" || { echo "gate: FAIL, name the unit with UNIT=<module>"; exit 1; }
+	$(PYTHON) dv/gate/run_gate.py --unit $(UNIT) --build $(BUILD)/gate
 
 # Every simulation of the suite writes its coverage counts here
 COVERAGE_DATA := $(BUILD)/coverage/data
@@ -140,3 +170,6 @@ link-sync:
 
 link-fade:
 	$(PYTHON) dv/link/fade.py --jobs $(JOBS) $(LINK_ARGS)
+
+link-acq:
+	$(PYTHON) dv/link/acq_study.py --jobs $(JOBS) --build $(BUILD) $(LINK_ARGS)
