@@ -9,7 +9,7 @@ LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 .PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
-	link link-fixed link-sync link-fade link-acq
+	link link-fixed link-sync link-fade
 
 all: ci
 
@@ -171,5 +171,3 @@ link-sync:
 link-fade:
 	$(PYTHON) dv/link/fade.py --jobs $(JOBS) $(LINK_ARGS)
 
-link-acq:
-	$(PYTHON) dv/link/acq_study.py --jobs $(JOBS) --build $(BUILD) $(LINK_ARGS)
