@@ -10,7 +10,11 @@ change: J for the job entry, E for the engine schedule and its forward
 memory, T for tracking, fade and LLR scaling, and A and AL for acquisition. The
 rows AC belong to a coherent lead check for acquisition that was reviewed
 and measured on a patched copy of the model but not built (see the README's
-known issues). Each row
+known issues). The rows M belong to the memory organization that fits the
+RAMs into the macro budget (single-port working banks and job queue, any
+number of words per register-file row, a short last row in flops, a lane mask
+gated per macro row). Unlike the others, that change was reviewed after its
+RTL was written. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -512,3 +516,63 @@ listed in the README's known issues.
        which holds for every preamble. Checked at 20 dB for three preambles
        of both parities.
      - model study
+   * - M1
+     - The fetch takes only ``ring_base[..:12]``, so a ring base with any of
+       bits 11:0 set would be read 2 KB low while fol_spill writes at the
+       full base.
+     - none
+     - No fault. ``RING_BASE_LO`` bits 11:0 read 0 and cannot be written, so
+       every ring base is 4 KB aligned (register specification).
+     - ``dv/tests/regs`` (access types and reset values)
+   * - M2
+     - The documents do not say when a single-port working bank may be
+       refilled after an abort. If the bank of an aborted job were freed
+       while the engine still reads it, the next job's beats and the
+       engine's reads would meet on one port and beats would be lost.
+     - medium
+     - A bank is refilled only when no decode owns it, and the assertions
+       ``a_bank_one_port`` and the fetch-into-decoded-bank check in fol_jobq
+       fire on any write to a bank in a cycle the engine reads it. The job
+       queue section of the specification now states the rule.
+     - ``dv/tests/jobq`` and the top-level reset and abort tests, with the
+       assertions bound
+   * - M3
+     - A single-port macro reloads its output on a write, while the
+       behavioral wrapper holds the last read data through a write. A unit
+       that uses read data after a later write to the same RAM would work in
+       simulation and fail on the macros (for example a head read of the job
+       queue followed by a push).
+     - medium
+     - Not fixed. The mapping already relies on a macro holding its output
+       until the next read, which the placeholder macros do not define, and
+       this adds the write case. Listed in the README's known issues.
+     - none yet; the gate-level check of the layout flow is the place for it
+   * - M4
+     - The interface specification does not say that a push and the head
+       read of the job queue share one port, that the push wins and that the
+       head read follows one cycle later.
+     - low
+     - No fault at the ports (a full queue, 63 entries with a push against a
+       head read, and a push every cycle were worked with no lost entry and
+       no deadlock). The job queue section of the specification now states
+       the order.
+     - ``dv/tests/jobq``
+   * - M5
+     - The synthesis document still described the extrinsic store on five
+       ``fakeregfile_64x64`` and an ungated lane mask with +1,655.8 ps of
+       slack.
+     - low
+     - The RAM inventory is that of ``make ram-report``. The per-unit rows
+       of the area and timing tables are still those of the earlier RTL,
+       which the synthesis document says, and are listed in the README's
+       known issues.
+     - ``make ram-report``, ``make synth``
+   * - M6
+     - The header bits that fol_jobq keeps (``HDR_READ_MASK``) include the
+       whole K, spilled-count, f1 and f2 fields, while the job queue section
+       says their bits above 10:0 and 11:0 are ignored, so a header with a
+       high bit set could end as FETCH_ERROR against the specification.
+     - low
+     - Not yet checked against the checks of the fetch. Listed in the
+       README's known issues.
+     - none yet

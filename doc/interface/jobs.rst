@@ -41,6 +41,12 @@ Only one entry is in the fetch stage at a time, and the next entry leaves the
 queue after the fetch stage has returned the ring space of the previous one.
 While ``CTRL.QUIESCE`` is set, no entry leaves the queue.
 
+The queue is one single-port RAM. When an accepted entry and a read of the
+head entry fall in the same cycle, the entry is written first and the head
+read follows one cycle later. Each working bank is a single-port RAM too. The
+fetch fills a bank only while no job owns it, and a bank stays owned until
+its decode has ended, also when its job is aborted.
+
 After the fetch stage a job waits for its turn in a four-entry order queue,
 which holds both fetched jobs (at most two, one per working bank) and jobs
 that will complete without decoding. Jobs are then decoded, or their result is
