@@ -233,6 +233,13 @@ point's source line, so it follows the line when the file is edited. A port
 toggle waiver names ``fol_tb_top.sv`` and a port or one bit of it (for
 example ``m_axi_bid[1]``). The reason is written beside each waiver.
 
+A target that is missed and not waived is either fixed or listed in
+``dv/coverage/known_misses.tsv`` with its reason and in the README's known
+issues. ``make coverage`` prints each listed miss, fails on every miss that
+the file does not list, and notes a listed miss that no longer misses. A
+line names a unit's line and branch figure, a port bit (or a whole port,
+which stands for all of its bits) or a cover point, each for one build.
+
 Cover points
 ~~~~~~~~~~~~
 
