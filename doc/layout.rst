@@ -166,10 +166,10 @@ Results
 -------
 
 Only ``fol_out``, the smallest unit with AXI ports, which served to bring up
-the flow, has been laid out to the end. The runs of ``fol_siso`` and
-``fol_ilv`` were started with the RTL changes above, and those of
-``fol_jobq``, ``fol_spill`` and ``fol_regs`` have not been started. The
-figures below were measured by the check of ``make pnr``. The run time was
+the flow, has been laid out to the end. Runs of ``fol_siso`` and
+``fol_ilv`` with the RTL changes above were started but did not finish in
+the time they had, and ``fol_jobq``, ``fol_spill`` and ``fol_regs`` have no
+finished layout either. The figures below were measured by the check of ``make pnr``. The run time was
 taken on a machine shared with other jobs at a load of about 30 on 8 cores,
 so it is several times what an idle machine needs.
 
