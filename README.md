@@ -115,7 +115,7 @@ These targets run outside CI:
 | `make load-mixed` | the mixed-length case of review finding R14, in two cases | not timed |
 | `make mutants-all` | the whole mutant campaign (the CI sample and 159 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
-| `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | see below |
+| `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-fade` | burst error rate in Clarke fading with and without fade compensation | 14 minutes on 2 workers |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
@@ -131,8 +131,7 @@ burst, so its 2,000-burst count and its sweep take hours on a few workers.
 The tests are in `dv/tests/<unit>/` for each unit, `dv/tests/top/` for the
 whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
 for detection, verification, tracking, spilled LLRs and headers,
-`test_resets.py`,
-`test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
+`test_resets.py`, `test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
 range edges and Doppler rate), `dv/tests/load/` for the reduced load test and
 `dv/tests/model/` for the reference model itself. The reference model is in
