@@ -57,7 +57,7 @@ port), read once and written once per slot. The record (``ctx_rec_t``) has a
 the captured profile index and copy, the burst sequence number, the symbol
 counter, the level and noise estimates, and the error terms that fol_mf
 passes back to fol_sync. The view is a union. In search mode it is the
-acquisition history of fol_acq. In verify and track mode it is split between
+acquisition history of fol_acq. In lead, verify and track mode it is split between
 fol_sync (160 bits), fol_fade (64 bits) and fol_mf (192 bits). A channel is
 never in both modes, and this overlay is what keeps the front end inside the
 SRAM budget. Each unit casts its slice to a struct of its own package.
@@ -78,6 +78,175 @@ written back without it. A commit writes the shadow into the copy that is not
 current, after fol_ilv's checker accepts it, and only if that copy has no
 holders. Because fol_acq reports the capture in the cycle it reads the current
 copy, a commit can never overwrite a copy that a channel has just captured.
+
+Acquisition
+~~~~~~~~~~~
+
+Acquisition runs in two stages. fol_acq correlates the 2-bit history of the
+last 64 samples with the preamble reference in four segments of 16 samples
+and combines the segments coherently over seven frequency hypotheses 0.0059
+cycle per symbol apart, which cover the acquisition range of ±0.02 cycle
+per symbol. The statistic is the squared correlation coefficient of the
+best hypothesis, normalized by the energies of the history and of the
+reference, so its distribution in noise does not depend on the input level.
+A crossing of ``ACQ_THR`` becomes a candidate, a larger value replaces it,
+and a candidate that stays the largest for 12 samples is committed with the
+hypothesis, a parabolic frequency and timing refinement and the phase of
+the combined correlation. The channel then enters lead mode, and fol_mf
+correlates the matched-filter outputs of lead symbols 5 to LEAD_LEN − 1 at
+full precision with the profile's lead pattern. The carrier and timing loops
+pull in on the known lead symbols and go on tracking with the pilots and
+the data decisions. The bit-level rules are in the acquisition and
+verification sections of the interface specification.
+
+Detection budget
+~~~~~~~~~~~~~~~~
+
+The budget below is the yardstick for every change to acquisition. It is
+taken at the K = 1,024 operating point of the synchronization-loss target,
+the ideal-synchronization Eb/N0 at BER 1e-4 plus 0.5 dB (Es/N0 near 0.8 dB),
+with the reset settings and the link profile (LEAD_LEN = 24, D = 32,
+P = 4). The missed-burst target of 1% is split between the stages as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Item
+     - Budget
+     - Basis
+   * - Preamble energy, coherent over 64 samples
+     - 15.9 dB
+     - 32·Es/N0
+   * - Peak coefficient, ideal samples (median)
+     - 0.386
+     - the coefficient saturates at about γ/(1 + γ), γ = 0.6 per sample
+   * - Quantization to 2 bits
+     - 0.375
+     - median, timing and frequency ideal
+   * - Timing, uniform over a sample
+     - 0.359
+     - median, frequency ideal
+   * - Scalloping, half a hypothesis step
+     - 0.366
+     - median, 0.12 dB of coherent loss
+   * - Frequency at the range edge (0.02)
+     - 0.323
+     - median, 0.36 dB inside a segment and 0.41 of a step
+   * - Threshold ``ACQ_THR``
+     - 49/256
+     - 12.3 times the noise mean of 1/64
+   * - Crossings per sample in noise
+     - 7e-6
+     - seven hypotheses, 2-bit history
+   * - Missed at the threshold
+     - 0.4%
+     - uniform frequency and timing
+   * - Blind time of a false commit
+     - 127 samples
+     - hold 12, lead and verification 2·(LEAD_LEN + 1), refill 65
+   * - Bursts lost to false commits
+     - 0.09%
+     - blind time times the crossing rate
+   * - Verification misses (n = 19, τ = 77/256)
+     - 0.1%
+     - sum mean 3.1 standard deviations above 0
+   * - Noise commits that verify
+     - 2%
+     - a false job blinds the channel for one burst (4,800 samples)
+   * - Bursts lost to false jobs
+     - 0.07%
+     -
+   * - Slips of detected bursts
+     - at most 1e-4
+     - far below 1e-3, so slips stay small against bit errors at BER 1e-4
+   * - Total missed bursts
+     - about 0.7%
+     - target at most 1%
+
+A burst counts as missed when no job starts on its first data symbol, and
+as slipped when it was detected and verified but fails to decode with
+synchronization in the loop while it decodes with ideal synchronization
+from the same samples.
+
+Early commits
+~~~~~~~~~~~~~
+
+A value ahead of the main correlation peak of a burst becomes a commit only
+when it crosses the threshold more than 12 samples before the peak and
+nothing larger follows within 12 samples. A crossing closer to the peak is
+always replaced, because the main peak is larger. The table gives the
+largest coefficient found ahead of the peak of a strong burst (30 dB, every
+timing and phase, both edges of the frequency range, every hypothesis),
+against a smallest main peak of 0.76.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - History ahead of the preamble
+     - Lags evaluated
+     - Largest value at lags over 12
+   * - Clean start behind a received burst at the minimum guard
+     - up to 7
+     - none evaluated
+   * - Noise or silence (search running)
+     - all
+     - 0.20 (lags 19, 20 and 28 to 32)
+   * - Guard tone and data of a burst that was not received
+     - all
+     - 0.32 (lags 50 to 57)
+
+Behind a received burst the clean start comes four symbols after its last
+data symbol, so the history holds at most six samples of guard ahead of the
+next preamble. Detection needs a full history (fill' of 65 or more), so no
+value more than 7 samples ahead of the next peak is ever compared, and the
+12-sample hold covers every burst level. This holds for any guard down to
+the minimum of 8 symbols.
+
+When the history holds noise or the tail of a burst that was not received,
+values up to 0.32 lie ahead of the peak, which is above the threshold of
+0.19. The strong-signal floor removes them. A crossing must also reach a
+coefficient of (13/32)·(1 − F²/L²), where L is the level estimate and F the
+noise floor level, a slow average of L taken while no burst is in sight. For
+a burst at a per-sample SNR γ the ratio F²/L² is about 1/(1 + 1.27·γ), so
+the floor is 0.41·1.27γ/(1 + 1.27γ). The main peak is about
+0.85·γ/(1 + γ) and never under 0.76 of that, and the values ahead of it are
+at most 0.42 of the main peak. The floor therefore stays 1.1 to 1.3 times
+above the largest value ahead of the peak at every γ, while it stays under
+the main peak by 2.7 dB or more. At the operating point the floor is about
+0.17, under ``ACQ_THR``, so it costs no detections there. Proof (b) below
+counts early commits at 20 dB and above.
+
+The floor level follows a new background through ``NOISE_SHIFT``. After a
+long burst that was not received the floor has risen toward its level, and
+the next burst, if it follows at less than about 2^NOISE_SHIFT samples, is
+checked against a lower floor. That case is not covered by the argument
+above.
+
+Lead verification
+~~~~~~~~~~~~~~~~~
+
+Verification in fol_mf sums, over the n = LEAD_LEN − 5 verified lead
+symbols, the coherent correlation with the lead pattern less τ times the
+summed magnitudes of the complex outputs. It refuses a burst whose lead
+differs from the template in H_min or more of the verified symbols, and the
+rule for H_min (7 at LEAD_LEN = 24) is in the verification section of the
+interface specification. Profiles that share a channel must keep their lead
+patterns that far apart. Because the sum is coherent with the phase that
+fol_acq found on the preamble, the complement of a lead pattern is refused
+as well at the reset τ.
+
+Loops and slips
+~~~~~~~~~~~~~~~
+
+fol_sync keeps its loops, and fol_mf gives them data-aided error terms over
+the lead from lead-mode strobe 8 on. The frequency error at the handover is
+at most half a hypothesis step (0.003 cycle per symbol) before noise, which
+the reset loop gains pull in over the lead. Pilots and data decisions then
+drive the loops. The slip target is at most 1e-4 of detected bursts at the
+operating point, measured by ``make link-sync``.
 
 Decoder
 -------

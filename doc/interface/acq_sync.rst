@@ -1,16 +1,19 @@
 Acquisition and synchronization
 -------------------------------
 
-In search mode fol_acq watches every sample of a channel for the preamble.
-It keeps a 64-sample history of 2-bit I and Q in the channel's search view
-and correlates it with the preamble reference that you load into
-``ACQ_REF``. A correlation peak above the noise-scaled threshold becomes a
-candidate. The candidate is held in the search view while the first lead
-symbols arrive, a larger peak replaces it, and the lead symbols are checked
-on the 2-bit history. Only a candidate that passes this check is turned into
-a detection. fol_acq then writes the carrier frequency, phase and timing it
-found into the track view and hands the channel to fol_sync in verify mode,
-eight lead symbols before the end of the lead group.
+Acquisition has two stages. In search mode fol_acq correlates the last 64
+samples of a channel with the preamble reference that you load into
+``ACQ_REF``, in four segments of 16 samples, and combines the segments
+coherently over a bank of frequency hypotheses. The best hypothesis gives a
+squared correlation coefficient, which is compared with a threshold. A
+crossing becomes a candidate, a larger value replaces it, and a candidate
+that has stayed the largest for 12 samples is committed. fol_acq then writes
+the carrier frequency, phase and timing it found into the track view and
+hands the channel to fol_sync in lead mode. The second stage runs in fol_mf,
+which correlates the matched-filter outputs of the lead symbols at full
+precision with the profile's lead pattern and either keeps the burst or
+returns the channel to search (see the verification section of fade
+compensation and matched filter).
 
 fol_sync derotates each sample with a numerically controlled oscillator,
 interpolates two samples per symbol with a cubic Farrow interpolator and
@@ -35,7 +38,8 @@ called symbol-aligned. fol_sync marks an interpolant as a symbol instant
 (``interp_strobe``) when it lies, by its own estimate, at an integer t. The
 interpolant at integer t is therefore the peak of h0 for symbol t − 2 (the
 Laurent representation is given in the thesis "Reduced-Complexity Coded GMSK
-Systems Using Iterative Decoding", section 2.1.2).
+Systems Using Iterative Decoding", section 2.1.2). Lead symbol l is burst
+symbol 32 + l.
 
 Acquisition range
 ~~~~~~~~~~~~~~~~~
@@ -59,17 +63,12 @@ Registers used
      - 4-bit signed
      - real and imaginary part of preamble reference sample k (0 to 63)
    * - ``acq_thr``
-     - unsigned, 4 fraction bits
-     - detection threshold in units of the noise estimate
+     - unsigned, 8 fraction bits
+     - detection threshold on the squared correlation coefficient (bits 7:0
+       are used, reset 49)
    * - ``noise_shift``
      - 0 to 15
-     - averaging shift of the noise estimate
-   * - ``preamble[31]``
-     - bit
-     - sign of the last preamble symbol, for the lead check
-   * - profile ``lead_len``, ``lead_pat``
-     - 6 and 32 bits
-     - commit point and lead check, from the profile a detection would capture
+     - averaging shift of the noise floor level (reset 8)
    * - ``carrier_kp``, ``carrier_ki``, ``carrier_kr``
      - 0 to 15
      - carrier loop shifts at the start of a burst
@@ -83,27 +82,28 @@ Registers used
 ``acq_ref[k]`` is the noiseless preamble baseband you expect at t = k/2,
 with α(0) = p(0) because p(−1) = +1. Scale it to use the 4-bit range: the
 recommended content is the unit-amplitude preamble waveform times 7, rounded
-half away from zero. The detection metric below is sized for references of
-that amplitude.
+half away from zero. The statistic below is a correlation coefficient, so
+its threshold does not depend on the scale of the reference or of the input.
 
-The profile used by fol_acq while it holds a candidate is the one that a
-detection would capture: index ``ch_profile[ch]`` and copy
-``prof_cur[ch_profile[ch]]``, read in every slot. The profile check must
-refuse ``LEAD_LEN`` below 24, because the lead check needs the lead symbols
-that come before the last eight.
+fol_acq uses no profile field. The profile captured at detection is index
+``ch_profile[ch]`` and copy ``prof_cur[ch_profile[ch]]``, read in the commit
+slot.
 
 Record fields
 ~~~~~~~~~~~~~
 
 fol_acq reads and writes ``mode``, ``hold``, ``prof_idx``, ``prof_copy``,
 ``level`` and ``noise`` of the common part, and the whole view while the
-channel is in search mode. It writes the whole view once, at detection, when
-it switches the channel to the track view. fol_sync reads and writes the
-sync slice (the top 160 bits of the track view) and reads ``err_carrier``,
-``err_timing`` and ``err_valid``.
+channel is in search mode. At detection it also clears ``sym_cnt``,
+``err_carrier``, ``err_timing``, ``err_valid`` and ``vfy``, and writes the
+whole view once, when it switches the channel to the track view. In search
+mode ``noise`` holds the noise floor level F, unsigned with 4 fraction bits
+(12 integer bits), and ``level`` the level estimate L. fol_sync reads and
+writes the sync slice (the top 160 bits of the track view) and reads
+``err_carrier``, ``err_timing`` and ``err_valid``.
 
 The search view is laid out as follows (view bits, 415 is the top bit of the
-view).
+view). Metric fields are 16-bit unsigned.
 
 .. list-table::
    :header-rows: 1
@@ -124,39 +124,36 @@ view).
    * - level_frac
      - 150:146
      - fraction bits of the level estimate
-   * - noise_frac
-     - 145:138
-     - fraction bits of the noise estimate
-   * - prev_metric
-     - 137:123
-     - metric of the previous sample, 15 bits
+   * - warm
+     - 145
+     - the floor level has settled and detection is allowed
    * - cand_valid
-     - 122
+     - 144
      - a candidate is held
    * - cand_age
-     - 121:116
+     - 143:140
      - samples since the candidate's peak
-   * - cand_metric, cand_minus, cand_plus
-     - 115:71
-     - metrics at the peak, one sample before and one after, 15 bits each
-   * - cand_d_re, cand_d_im
-     - 70:43
-     - differential sum D of the peak, 14 bits signed each
-   * - warm
-     - 42
-     - the noise estimate is settled and detection is allowed
+   * - cand_h
+     - 139:137
+     - hypothesis of the candidate plus 3 (0 to 6)
+   * - prev_metric
+     - 136:121
+     - metric M of the previous sample
+   * - cand_metric
+     - 120:105
+     - M at the peak
+   * - cand_minus, cand_plus
+     - 104:73
+     - M one sample before the peak and one after, cand_minus on top
+   * - cand_lo, cand_hi
+     - 72:41
+     - M_h of hypotheses h − 1 and h + 1 at the peak, cand_lo on top
+   * - cand_v_re, cand_v_im
+     - 40:13
+     - combined correlation Vq of the peak, 14 bits signed each
    * - reserved
-     - 41
+     - 12:0
      - 0
-   * - cand_s_re, cand_s_im
-     - 40:19
-     - segment-3 correlation of the peak, 11 bits signed each
-   * - lead_corr
-     - 18:9
-     - lead check sum Λ, 10 bits signed
-   * - lead_energy
-     - 8:0
-     - lead check energy E, 9 bits
 
 Each hist entry holds bit 3 I sign, bit 2 I magnitude, bit 1 Q sign and
 bit 0 Q magnitude. The 2-bit code (sign s, magnitude b) stands for the value
@@ -206,135 +203,163 @@ sees a channel in search mode whose view bit 415 is 1, the view still holds
 track state, and fol_acq processes the sample as if the whole search view
 were 0 except warm, which is 1. This is how the search view starts clean
 after fol_mf returns the channel to search, after a burst or a failed
-verification, with the noise estimate of the earlier search. The idle record
-(all zeros) is a clean search view with warm 0.
+verification. The idle record (all zeros) is a clean search view with warm 0
+and a floor level of 0.
 
 Acquisition, sample by sample
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 fol_acq passes a token unchanged when it is empty, when ``is_reset`` is set
 or when ``mode`` is not ``MODE_SEARCH``. Otherwise it runs the steps below
-on the sample (x_I, x_Q), in this order, on the search view as read (or 0
-after a clean start). Values written back are those after the last step.
+on the sample (x_I, x_Q), in this order, on the search view as read (or the
+clean view above). Values written back are those after the last step.
 
 **1. Quantization and level.** For each component,
 ``mag = min(|x|, 2047)``. The component's magnitude bit is 1 when
-``mag >= level`` (the 12-bit common field as read) and its sign bit is 1 when
+``mag >= level`` (the common field as read) and its sign bit is 1 when
 x < 0. The level then follows the mean magnitude. With
 ``m = (mag_I + mag_Q) >> 1`` and ``Lx = level·32 + level_frac``,
 
 ``Lx' = Lx + ((32·m − Lx) >> 5)``, ``level = Lx' >> 5``,
 ``level_frac = Lx' mod 32``.
 
+L below is the new ``level``.
+
 **2. History.** hist[j] takes hist[j − 1] for j = 63 down to 1, and hist[0]
 takes the new code. ``fill' = min(fill + 1, 128)``, and warm becomes 1 when
-fill' = 128 (warm' below is its value after this step). The history is full
-when fill' is 64 or more. Steps 3 to 6 run when the history is full, and
-also from fill' = 32 on when warm was 1 as read (after a clean start, see
-below). Otherwise they are skipped, prev_metric is set to 0 and the noise
-estimate is not updated. Before this step, the number of loud entries of the
-history as read is counted for step 4: an entry is loud when its I or its Q
-magnitude bit is 1.
+fill' = 128 (warm' below is its value after this step). Steps 3 to 6 run
+only when fill' is 64 or more, so that the history is full. Otherwise
+prev_metric is set to 0 and the sample goes on to step 7.
 
-**3. Correlation.** With q(j) the value of hist[j] and r(k) = acq_ref[k]
-(complex, real part ``[k][0]``), segment s = 0 to 3 gives
+**3. Segment correlation.** With q(j) the value of hist[j] and
+r(k) = acq_ref[k] (complex, real part ``[k][0]``), segment s = 0 to 3 gives
 
 ``C_s = sum over k = 16s .. 16s+15 of conj(r(k))·q(63 − k)``,
 
-so reference sample 63 meets the newest sample. Entries not yet filled
-(q(j) with j >= fill') count as 0, which matters only for fill' below 64. The real and imaginary parts
-of C_s fit in 11 bits. From them:
+so reference sample 63 meets the newest sample. The parts of C_s fit in
+11 bits. The history energy and the reference energy are
 
-- ``D = sum over s = 0..2 of C_(s+1)·conj(C_s)``, kept in full precision;
-- ``|D|~ = max(|D_re|, |D_im|) + (m >> 2) + (m >> 3)`` with
-  ``m = min(|D_re|, |D_im|)``, an estimate of the magnitude of D;
-- metric ``M = (sum over s of (C_s,re² + C_s,im²) + 2·|D|~) >> 9``,
-  15 bits unsigned;
-- ``S = C_3``.
+``E_q = sum over j of (q_re(j)² + q_im(j)²)`` (128 to 1,152) and
+``R = sum over k of (r_re(k)² + r_im(k)²)``,
 
-The metric adds the magnitude of the differential sum to the non-coherent
-energy. When the segments carry a preamble, D is a phase-rotated sum of
-their products, so the term recovers part of the gain that the non-coherent
-combination loses. The candidate stores ``D_re >> 9`` and ``D_im >> 9``
-(14 bits signed each, no saturation needed).
+and ``X = R·E_q``.
 
-**4. Candidate aging and commit.** If a candidate was held as read, its age
-becomes ``a = cand_age + 1``. Then:
+**4. Hypothesis bank.** Hypothesis h stands for a carrier offset of
+h·3/1024 cycle per sample (0.00586 cycle per symbol), so that segment s
+turns by h·(2s − 3)·3/128 cycle against the preamble centre. The bank
+removes that turn and sums the segments. With the sums and differences
 
-- if a = 1, ``cand_plus = M``;
-- if a is odd and a >= 5, lead symbol i = (a − 5)/2 is checked. Its sign
-  product is α = +1 when bit (i − 1) of ``lead_pat`` equals bit i (for i = 0
-  the first bit is ``preamble[31]``) and −1 otherwise. With n = q(0) and
-  o = q(2), ``lead_corr += α·(n_im·o_re − n_re·o_im)`` and
-  ``lead_energy += n_re² + n_im²``;
-- if a >= A, where ``A = 2·(clamp(lead_len, 8, 32) − 7)``, the candidate is
-  decided. When 52 or more of the 64 history entries were loud, it passes
-  when ``lead_corr >= 0``, and otherwise when
-  ``6·lead_corr + lead_energy >= 0``. A passing candidate is committed (see Detection), and steps 5 and 6 are not
-  run. A failing candidate is dropped (cand_valid = 0) and the sample goes on
-  to step 5 as if no candidate had been held.
+``A = C_0 + C_3``, ``B = C_0 − C_3``, ``E = C_1 + C_2``, ``G = C_1 − C_2``
 
-**5. Threshold and capture.** With ``Nx = noise·256 + noise_frac`` as read,
-the sample crosses the threshold when warm' is 1, fill' is not 32 and
-``M·4096 >= acq_thr·Nx``. The first sample evaluated after a clean start
-(fill' = 32) never crosses, so that every candidate has a real cand_minus. A crossing sample becomes the candidate when no
-candidate is held or when M is greater than cand_metric. Capture sets
-cand_valid = 1, cand_age = 0, cand_metric = M, cand_minus = prev_metric as
-read, cand_plus = 0, cand_d and cand_s from step 3, and lead_corr and
-lead_energy to 0. A held candidate that is not replaced keeps its fields
-with cand_age = a and the cand_plus, lead_corr and lead_energy of step 4.
-When no candidate is held after this step, cand_valid is 0 and the other
-candidate fields keep the values read.
+(complex, 12-bit parts) and the constants of the table below, hypothesis 0
+gives ``V = 128·(A + E)``, and hypothesis h ≠ 0, with σ the sign of h,
+(c1, s1) = W(|h|) and (c3, s3) = W(3·|h|), gives
 
-**6. Noise estimate and previous metric.** When no candidate was held as read,
-and either warm was 0 as read or fill' = 128, the noise estimate is updated
-with the shift ``k = min(noise_shift, floor(log2(fill' − 63)))`` while
-warm' is 0 and ``k = noise_shift`` once it is 1:
+``V_re = c3·A_re + c1·E_re − σ·(s3·B_im + s1·G_im)``
 
-``Nx' = Nx + ((256·M − Nx) >> k)``, ``noise = Nx' >> 8``,
-``noise_frac = Nx' mod 256``.
+``V_im = c3·A_im + c1·E_im + σ·(s3·B_re + s1·G_re)``.
 
-Then ``prev_metric = M``.
+W(a) = (round(128·cos(2π·3a/128)), round(128·sin(2π·3a/128))), no value of
+which is within 0.01 of a rounding tie:
 
-The level estimate and the noise estimate of the common part change only in
+.. list-table::
+   :header-rows: 1
+
+   * - a
+     - 1
+     - 2
+     - 3
+     - 4
+     - 6
+     - 9
+     - 12
+   * - cos part
+     - 127
+     - 122
+     - 116
+     - 106
+     - 81
+     - 31
+     - −25
+   * - sin part
+     - 19
+     - 37
+     - 55
+     - 71
+     - 99
+     - 124
+     - 126
+
+The parts of V fit in 21 bits. Each hypothesis h = −4 to 4 then gives
+
+``Vq = V >> 7`` (each part, 14 bits signed),
+``P_h = Vq_re² + Vq_im²`` and ``M_h = P_h >> 11`` (16 bits unsigned).
+
+The metric of the sample is ``M = max of M_h over h = −3 .. 3`` and h* is
+the lowest h in −3 to 3 with M_h = M. Hypotheses −4 and 4 only serve as the
+neighbours of ±3 in the frequency estimate. The squared correlation
+coefficient of the best hypothesis is about 2048·M/X, at most 1.
+
+**5. Candidate aging and commit.** If a candidate was held as read, its age
+becomes ``a = cand_age + 1``. If a = 1, ``cand_plus = M``. If a = 12, the
+candidate is committed (see Detection) and steps 6 and 7 are not run.
+
+**6. Threshold and capture.** With F = ``noise >> 4`` as read, the sample
+crosses the threshold when warm' is 1, fill' is 65 or more, and both
+
+``M·2^19 >= acq_thr[7:0]·X`` and
+
+``M·2^16·L² >= 13·X·max(L² − F², 0)``
+
+hold. The first is the detection threshold, a squared correlation
+coefficient of acq_thr/256. The second is the strong-signal floor, a
+coefficient of (13/32)·(1 − F²/L²), which rises toward 0.41 as the level
+rises above the noise floor (see the detection budget in the architecture
+document). The first sample evaluated after a clean start (fill' = 64)
+never crosses, so that every candidate has a real cand_minus.
+
+A crossing sample becomes the candidate when no candidate is held or when M
+is greater than cand_metric. Capture sets cand_valid = 1, cand_age = 0,
+cand_metric = M, cand_minus = prev_metric as read, cand_plus = 0,
+cand_h = h* + 3, cand_lo = M_(h*−1), cand_hi = M_(h*+1) and cand_v = Vq of
+h*. A held candidate that is not replaced keeps its fields with
+cand_age = a and the cand_plus of step 5. When no candidate is held after
+this step, cand_valid is 0 and the other candidate fields keep the values
+read.
+
+**7. Floor level and previous metric.** When no candidate was held as read,
+and either warm was 0 as read or fill' = 128, the floor level follows the
+level estimate with the shift ``k = noise_shift`` once warm' is 1 and
+``k = min(noise_shift, floor(log2(fill')))`` while it is 0:
+
+``noise = noise + ((16·L − noise) >> k)``.
+
+Then ``prev_metric = M`` (0 when step 3 did not run).
+
+The level estimate and the floor level of the common part change only in
 search mode. They keep their values through a burst and are where the next
 search starts from, while the fraction bits, the history and the fill count
-start again from 0 and warm starts at 1. The channel can therefore detect
-again 32 samples after fol_mf returns it to search, on a history that is
-partly 0. A burst that starts one minimum guard (8 symbols) after a received
-burst or after a failed verification is detected. A burst whose preamble
-began up to 31 samples before a failed verification returned the channel to
-search peaks at fill' 33 or later and can be detected as well, with a metric
-that has lost about 3.4 dB when 28 samples are missing. Such a partly seen
-preamble also gives a frequency estimate up to about 10% low, because the
-partly filled segment is centred closer to the next one. How often these
-bursts are detected has not been measured. The noise estimate is left alone
-until fill' = 128 after such a clean start, since the history may already
-hold the next preamble before then. After a channel reset, warm is 0, the
-warm-up shift weights the n-th metric by 2^−floor(log2 n), a power-of-two
-approximation of the running mean, and detection waits for fill' = 128 on a
-full history.
+start again from 0 and warm starts at 1. After a clean start the channel
+can therefore detect again from fill' = 65, on a full history. The floor
+level is left alone until fill' = 128 after such a clean start, since the
+history may already hold the next preamble, so bursts at the minimum guard
+never move it. After a channel reset, warm is 0, the warm-up shift weights
+the n-th level by about 2^−floor(log2 n), and detection waits for
+fill' = 128.
 
-The lead check tightens in a strong signal because a constant envelope well
-above the noise leaves almost no entry with both magnitude bits 0, while
-noise leaves about one in three. A correlation sidelobe of a strong preamble,
-a false alarm in the data of a missed burst, or a noise candidate whose hold
-overlaps the start of a strong burst then needs a positive lead sum, which
-a true lead gives with a wide margin. The lead sum of such candidates has
-either sign, so the check rejects only about half of them. After a missed
-burst the data keeps crossing the threshold and committing, so the next
-burst one minimum guard later is then often lost as well. Near the noise
-floor fewer than 52 entries are loud and the check stays loose, so that weak
-bursts are not dropped.
+A burst whose preamble started before a clean start is not seen whole by
+the history. Its later correlation values are compared with the threshold
+like any others, and a commit on them fails verification in most cases.
 
 Detection
 ~~~~~~~~~
 
 A committed candidate turns the slot's record as follows:
 
-- ``mode = MODE_VERIFY``, ``hold = 1``, ``prof_idx = ch_profile[ch]``,
+- ``mode = MODE_LEAD``, ``hold = 1``, ``prof_idx = ch_profile[ch]``,
   ``prof_copy = prof_cur[prof_idx]``;
-- ``err_carrier``, ``err_timing`` and ``err_valid`` are cleared;
+- ``sym_cnt``, ``err_carrier``, ``err_timing``, ``err_valid`` and ``vfy``
+  are cleared, while ``level`` and ``noise`` keep the values read;
 - the view becomes the track view with the sync slice below and the fade and
   matched-filter slices all 0;
 - ``o_hold_acq_valid`` (with the same index and copy) is asserted for one
@@ -343,32 +368,34 @@ A committed candidate turns the slot's record as follows:
 
 The peak sample of the candidate, n_p, is the one at which reference sample
 63 met the newest sample, so with no delay it is t = 31.5. The commit slot
-carries sample n_c = n_p + A.
+carries sample n_c = n_p + 12.
 
-The frequency comes from the angle of D, the phase from the angle of S. Both
-angles are computed by the CORDIC below, in units of 2^-16 cycle:
-
-- ``freq = angle(D) · 4096`` (28 bits, 2^-32 cycle per sample, since D
-  spans 16 samples);
-- ``phase = (angle(16·S)·256 + ((freq·(15 + 2A)) >> 9)) mod 2^24``, the
-  phase of segment 3 (centred 7.5 samples before n_p) carried forward to the
-  commit sample.
-
-The timing comes from a parabola through the three metrics. With
-``num = cand_plus − cand_minus`` and
-``den = 2·(2·cand_metric − cand_minus − cand_plus)``,
+The frequency comes from a parabola through the metrics of the three
+hypotheses around h*, and the timing from a parabola through the metrics of
+the three samples around the peak. Both use the quotient rule below. With
+(m−, m0, m+) three metrics, ``num = m+ − m−`` and
+``den = 2·(2·m0 − m− − m+)``,
 
 - q = 0 when num = 0,
 - q = 16 when num ≠ 0 and den < 2,
 - ``q = min(floor(32·|num| / den), 16)`` otherwise,
 
-and ``δ = q`` if num >= 0, else −q. The peak lies at n_p + δ/32 samples.
-A denominator below 2 or a quotient above 16 means that a neighbour of the
-captured sample has the larger metric. This happens when the peak arrives
-on the last sample before warm becomes 1, or on the first sample evaluated
-after a clean start (fill' = 32), so that the next sample is captured with
-the peak as cand_minus. The peak is then placed half a sample
-toward the larger neighbour. The sync slice is then:
+and the offset is q if num >= 0, else −q, in 1/32 of the step. A denominator
+below 2 or a quotient above 16 means that a neighbour has the larger metric,
+and the estimate is placed half a step toward it. This happens at the edge
+hypotheses and when the peak arrives on the first sample evaluated after a
+clean start.
+
+- δ_f is the offset of (cand_lo, cand_metric, cand_hi), and
+  ``freq = (32·(cand_h − 3) + δ_f)·393216`` (2^-32 cycle per sample, at most
+  ±0.0214 cycle per symbol);
+- ψ is the angle of (cand_v_re, cand_v_im) by the CORDIC below, in units of
+  2^-16 cycle, the carrier phase at the preamble centre 43.5 samples before
+  n_c, and ``phase = (ψ·256 + ((freq·87) >> 9)) mod 2^24``;
+- δ is the offset of (cand_minus, cand_metric, cand_plus), and the peak lies
+  at n_p + δ/32 samples.
+
+The sync slice is then:
 
 .. list-table::
    :header-rows: 1
@@ -391,12 +418,13 @@ toward the larger neighbour. The sync slice is then:
 
 The same sample is then processed by fol_sync in the same slot position as
 any track-mode sample. Interpolants after detection lie at sample
-n_p + δ/32 + j for j = A − 2, A − 1, ..., and those with odd j are symbol
-instants. The first strobed interpolant is at t = 24 + LEAD_LEN, the start of
-the last eight lead symbols. Interpolants produced in the commit slot and the
-two slots after it use a history that is partly 0. This always affects the
-first strobed interpolant, and the second one when δ < 0, in which case its
-oldest window sample is 0 (a weight of at most 0.07 in the cubic).
+n_p + δ/32 + j for j = 10, 11, ..., and those with odd j are symbol
+instants. The first strobed interpolant (j = 11) is at t = 37, the h0 peak
+of lead symbol 3, and strobe u of the burst is the h0 peak of lead symbol
+3 + u. Interpolants produced in the commit slot and the two slots after it
+use a history that is partly 0. This always affects the first strobed
+interpolant, and the second one when δ < 0, in which case its oldest window
+sample is 0 (a weight of at most 0.07 in the cubic).
 
 **CORDIC.** The angle of a vector (X, Y), each a 16-bit signed integer, is
 found by 14 iterations of vectoring. Start with ``x = 4X``, ``y = 4Y``,
@@ -440,94 +468,46 @@ values before the iteration. T(i) = round(65536·atan(2^−i)/(2π)) gives
      - 3
      - 1
 
-The angle is z mod 2^16 read as a 16-bit signed value. D is fed as
-(D_re, D_im) from cand_d, and S as (16·S_re, 16·S_im).
+The angle is z mod 2^16 read as a 16-bit signed value. The vector of the
+phase is (cand_v_re, cand_v_im) sign-extended to 16 bits.
 
-Both angles and the timing division are finished inside the commit slot, so
-fol_acq keeps nothing per channel between slots and detections in
-consecutive slots never share a pipeline stage. The angles are taken from
-the candidate fields in the record rather than from the sample of the commit
-slot, which is what allows the whole computation to fit in one slot.
+The angle, both quotients and the phase carry are finished inside the commit
+slot from the candidate fields read from the record, so fol_acq keeps
+nothing per channel between slots.
 
-False alarms
-~~~~~~~~~~~~
+False alarms and verification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A threshold crossing caused by noise never leaves the search view on its
-own. It is held as a candidate while the lead arrives, and the history, the
-metrics and the noise estimate keep running. A real preamble that follows
-within the hold time replaces the candidate because its metric is larger.
-A candidate whose lead symbols contradict the lead pattern is dropped
-without losing any history, which rejects preamble-like signals followed by
-another lead (a burst of another profile, for example). Only a candidate
-that passes the lead check switches the channel to the track view. If it
-was still a false alarm, fol_mf rejects it after the lead group and its
-four-symbol filter delay, about 24 samples later, and the search restarts
-clean and detects again once it has 32 samples of history. The lead check needs the first
-LEAD_LEN − 9 lead symbols, which is why LEAD_LEN must be at least 24.
+own. It is held as a candidate for 12 samples, and a real preamble that
+peaks within that time replaces it because its metric is larger. A
+candidate that stays the largest is committed, and fol_mf then checks the
+lead. A false alarm fails there at strobe 13 of verify mode, 2·(LEAD_LEN + 1)
+samples after the commit, and the search restarts clean and can detect
+again 65 samples later. The detection budget in the architecture document
+gives the resulting rates and the time a false candidate blinds the channel.
 
 Choose ``acq_thr`` for the false-alarm rate you can afford. The reset
-values, a threshold of 4.5 (``acq_thr = 72``) and ``noise_shift = 8``, are
-the settings the figures below were measured with. Keep ``noise_shift`` at 6
-or more, because a shorter average lets the rising edge of a preamble lift
-the estimate above the peak. The noise estimate is scaled to the reference,
-so reset the channels after you load a new ``ACQ_REF``.
+values, a threshold of 49/256 and ``noise_shift`` = 8, are those the link
+measurements were made with. Keep ``noise_shift`` at 6 or more, because the
+floor level must not follow the rise of the level in a preamble.
 
-The figures below were measured on the reference model with the reset
-settings, before the lead check tightened in a strong signal, the lax pass
-rule moved from 4·lead_corr to 6·lead_corr, the warm-up became a running
-mean and detection started on a partly filled history. They have not been
-measured again with the present rules. Each burst used the K = 64 profile with ``LEAD_LEN`` = 24 and
-``VERIFY_THR`` = 8,192, without fade compensation, and followed 300 to 600
-samples of noise from a reset record. Carrier offsets were uniform within the
-acquisition range, phase and timing uniform. There were 1,000 bursts at an
-Es/N0 of 0 dB and 320,000 samples of noise alone.
+Lead mode
+~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-   :widths: 70 30
-
-   * - Figure
-     - Measured
-   * - Bursts with no commit within 1.5 samples of the preamble peak
-     - 5.1%
-   * - Bursts with no job that starts on the first data symbol
-     - 21% (12.3% failed verification)
-   * - Threshold crossings per sample, noise alone
-     - 8.2e-5
-   * - Commits per sample, noise alone
-     - 6.3e-5 (17 of 20 failed verification)
-
-The misses at the commit are bursts that never crossed, candidates dropped
-by the lead check, and noise detections committed shortly before the burst,
-which then blocked it.
-
-The lead check is differential on 2-bit samples, so at low SNR it is weak.
-Near the noise floor its pass rule only rejects leads that correlate clearly
-negatively with the pattern, so that it does not lose real bursts at an
-Es/N0 near 0 dB. The loose rule is 6·lead_corr + lead_energy >= 0 rather
-than 4·lead_corr + lead_energy >= 0, because the factor 4 passed a noise
-candidate in the reduced load case that then verified on the following
-preamble and lost the burst. The factor 6 drops somewhat more real bursts
-near 0 dB (a lead check loss of about 1.3% instead of 0.5% at 1 dB, measured
-on a simplified model only). On the reduced load case (K = 64, two bursts a
-channel at the minimum guard, 256 noise samples ahead of the first) the
-present rules missed none of 768 bursts at an Es/N0 of 14 dB, where the
-earlier rules missed 13, and 293 of 1,280 bursts at 1 dB, where the earlier
-rules missed 295. The difference at 1 dB is within the spread of the
-measurement. Acquisition is far from the requirement of at most 1% missed
-bursts at the Eb/N0 of 0.5 dB synchronization loss, about 4.5 dB at
-K = 1,024 (Es/N0 near 0.8 dB). Most of
-the protection against noise then comes from the threshold, and the
-differential term of the metric is there to lower the false-alarm rate at a
-given detection rate. The lead check sees α, not p, so a lead pattern and
-its complement are checked alike, and the check does not depend on the
-carrier phase or on a frequency offset within the acquisition range.
+From detection the burst is in ``MODE_LEAD`` (mode value 3) and then in
+``MODE_VERIFY`` until its verification. In lead mode ``sym_cnt`` counts the strobes u from
+0 at detection. fol_sync runs as in verify mode, fol_fade passes the token
+unchanged, and fol_mf filters the lead and accumulates the verification sum.
+After the strobe with u = LEAD_LEN − 14 fol_mf writes ``mode = MODE_VERIFY``
+and ``sym_cnt = 0``, so that strobe s = 0 of verify mode is the h0 peak of
+lead symbol LEAD_LEN − 10, as the fade and matched-filter section expects.
 
 Synchronization, sample by sample
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 fol_sync runs when the token holds a sample (``valid`` set, ``is_reset``
-clear) and ``mode`` is ``MODE_VERIFY`` or ``MODE_TRACK``. In every other
+clear) and ``mode`` is ``MODE_LEAD``, ``MODE_VERIFY`` or ``MODE_TRACK``. In every other
 slot it sets ``interp_cnt``, ``interp_strobe``, ``interp``, ``freq_est`` and
 ``timing_est`` to 0 and leaves the record alone. When it runs, the steps
 below are taken in this order.
@@ -552,9 +532,10 @@ and ``err_valid`` is cleared in the record. When ``err_valid`` is 0 the
 state is unchanged by this step.
 
 The registers set the loop for pull-in, while the frequency error left by
-acquisition (up to about 0.006 cycle per symbol at Es/N0 = 3 dB) is removed.
-fol_mf writes its first error term at strobe 8, so n steps up 128 and 256
-symbols later. Each step narrows the proportional path by a factor of two
+acquisition (at most half a hypothesis step, 0.003 cycle per symbol, before
+noise) is removed on the known lead symbols. fol_mf writes its first error
+term at lead-mode strobe 8, and ``sym_cnt`` restarts from 0 in verify mode,
+so n steps up 136 and 264 symbols after the start of verify mode. Each step narrows the proportional path by a factor of two
 and the integral path by four, which keeps the damping, and moves the rate
 path by eight, which keeps its margin against the other two. The loop is
 third order and stays stable while kr + 8 > kp + ki, which the reset values
@@ -648,14 +629,17 @@ Both units capture their input token on ``i_slot``. The output token is
 formed from that input and the unit's result registers, and it is final
 from the cycle given below until the next ``i_slot``.
 
-fol_acq quantizes the sample in the first cycle, correlates eight reference
-samples per cycle over the next eight cycles, squares and cross-multiplies
-each segment as it completes, and compares the metric with the threshold in
-cycle 11. At a commit the two angles (one CORDIC iteration per cycle, the
-two vectors in parallel) and the 5-bit timing division run from the first
-cycle on the candidate fields read from the record. The output token is
-final from cycle 17. ``o_hold_acq_valid`` is asserted in cycle 0, the cycle
-in which ``prof_cur`` is read, so that a commit can never find the copy free
+fol_acq quantizes the sample in the first cycle and correlates eight
+reference samples per cycle over the next eight cycles, while it counts the
+history energy and forms the two threshold products. It then runs the
+hypothesis bank on four multipliers fed from the W table, one hypothesis pair (h and
+−h share their eight products) per two cycles, squares each Vq as it
+completes and compares the metric with the threshold in cycle 19. At a
+commit the angle (one CORDIC iteration per cycle), the two 5-bit divisions
+and the phase carry run from the first cycle on the candidate fields read
+from the record. The output token is final from cycle 19.
+``o_hold_acq_valid`` is asserted in cycle 0, the cycle in which ``prof_cur``
+is read, so that a commit can never find the copy free
 after a channel has taken it. ``o_evt_detect`` is asserted in cycle 18.
 
 fol_sync updates the loops in cycles 0 and 1, derotates with four

@@ -26,17 +26,22 @@ lead or pilot pattern is 0 and −1 when it is 1.
 Symbol numbering
 ~~~~~~~~~~~~~~~~
 
-Both units count the strobed interpolants of a burst. The count s is the
-``sym_cnt`` field of the record's common part as it arrives at the unit. It
-is 0 at detection, and fol_mf adds 1 for every strobed interpolant. fol_sync
-emits at most one strobed interpolant per slot, so s is the same for every
-interpolant of a slot.
+Both units count the strobed interpolants of a burst in the ``sym_cnt``
+field of the record's common part, as it arrives at the unit. fol_mf adds 1
+for every strobed interpolant. fol_sync emits at most one strobed
+interpolant per slot, so the count is the same for every interpolant of a
+slot.
 
-With fol_sync's timing, strobe s is the h0 peak of burst symbol
-b = 22 + LEAD_LEN + s (burst symbols count from the first preamble symbol).
-The last lead symbol is therefore strobe 9, and the first data symbol
-strobe 10. fol_mf's output for strobe s belongs to symbol b − 4, four symbols
-back, so its first data symbol comes out at strobe 14.
+A burst starts in lead mode (``MODE_LEAD``), where the count u is 0 at
+detection and strobe u is the h0 peak of lead symbol 3 + u. fol_fade does not
+run in lead mode. After the strobe with u = LEAD_LEN − 14, fol_mf switches
+the channel to ``MODE_VERIFY`` and restarts the count, which is called s
+from then on. Strobe s is the h0 peak of burst symbol b = 22 + LEAD_LEN + s
+(burst symbols count from the first preamble symbol), so the last lead
+symbol is strobe 9, and the first data symbol strobe 10. fol_mf's output for
+a strobe belongs to the symbol four symbols back, lead symbol u − 1 in lead
+mode and symbol b − 4 afterwards, so its first data symbol comes out at
+strobe 14.
 
 .. list-table::
    :header-rows: 1
@@ -45,19 +50,26 @@ back, so its first data symbol comes out at strobe 14.
    * - Strobe s
      - Symbol
      - Use
-   * - 0
+   * - u = 0 to 5
+     - lead 3 to 8
+     - mf fills
+   * - u = 6 to LEAD_LEN − 14 (mf output)
+     - lead 5 to LEAD_LEN − 15
+     - mf SNR statistics and verification sum from u = 6, error terms from
+       u = 8
+   * - s = 0
      - lead LEAD_LEN − 10
-     - fade ignores it (partly zero interpolation history), mf fills
-   * - 1 to 8
+     - fade ignores it
+   * - s = 1 to 8
      - lead LEAD_LEN − 9 to LEAD_LEN − 2
-     - fade's lead estimate, mf fills up to s = 5
-   * - 9
+     - fade's lead estimate
+   * - s = 9
      - lead LEAD_LEN − 1
      - fade starts extrapolating
-   * - 6 to 13 (mf output)
-     - lead LEAD_LEN − 8 to LEAD_LEN − 1
-     - mf SNR statistics from s = 6, error terms from s = 8, verification
-       at s = 13
+   * - s = 0 to 13 (mf output)
+     - lead LEAD_LEN − 14 to LEAD_LEN − 1
+     - mf statistics, error terms and verification sum, verification at
+       s = 13
    * - 14 + j (mf output)
      - spilled symbol j
      - LLR output, j = 0 to S − 1
@@ -104,8 +116,7 @@ defines:
 
 - interpolants alternate between symbol instants and half-symbol instants;
 - ``interp[0]`` is earlier than ``interp[1]``;
-- the first strobe after detection is the peak of lead symbol
-  LEAD_LEN − 10;
+- the first strobe after detection is the peak of lead symbol 3;
 - the noise-free magnitude of an interpolant is about 2,048 at an input
   level of 512. The scaling below is chosen for that level. At about twice
   that level the matched-filter history starts to saturate.
@@ -252,8 +263,9 @@ Matched filter
 ~~~~~~~~~~~~~~
 
 fol_mf runs when the token is valid, ``is_reset`` is clear, ``mode`` is
-``MODE_VERIFY`` or ``MODE_TRACK`` and ``interp_cnt`` is not 0. Otherwise it
-passes the token and record unchanged and sets its token outputs to 0.
+``MODE_LEAD``, ``MODE_VERIFY`` or ``MODE_TRACK`` and ``interp_cnt`` is not 0.
+Otherwise it passes the token and record unchanged and sets its token
+outputs to 0.
 
 **History.** Each interpolant x enters a 16-entry window as
 ``w = clamp((x + 128) >> 8, −15, 15)`` per part. w(0) is the newest entry
@@ -281,10 +293,13 @@ with h0 the Laurent main pulse for BT 0.3 and L = 3 centred on its peak
 the exact table. A symbol without noise then gives d·y of about 70 at the
 nominal level, varying by about 10% with the neighbouring symbols.
 
-**Output schedule.** Strobes 0 to 5 only fill the window. Every strobe s from
-6 on produces y and Q for its output symbol. Its decision d is the known
-sign (lead(LEAD_LEN − 14 + s) for s = 6 to 13, pilot(i) at a pilot) or, at a
-data symbol, +1 when y >= 0 and −1 otherwise.
+**Output schedule.** Lead-mode strobes u = 0 to 5 only fill the window.
+Every later strobe produces y and Q for its output symbol, and k below
+counts these outputs from 1: ``k = u − 5`` in lead mode and
+``k = s + LEAD_LEN − 18`` afterwards. The decision d of an output is the
+known sign (lead(u − 1) in lead mode, lead(LEAD_LEN − 14 + s) for s = 0 to
+13, pilot(i) at a pilot) or, at a data symbol, +1 when y >= 0 and −1
+otherwise.
 
 **Scale.** The SNR statistics are amp (12-bit signed, 1/4 of a y unit) and
 pow (18-bit unsigned, y² units). For the strobe's LLR they are used as read
@@ -330,8 +345,8 @@ prefer the wrong sign. With the cap, the nominal amplitude stays inside the
 ``llr_scale_max`` is 96 (24 steps, reached from Es/N0 of about 1.8 dB on).
 Symbols above the cap then clip only when noise pushes them there, and W is 1.
 
-**Statistics update.** At every output strobe (s >= 6), after the LLR, with
-``k = s − 5``, ``sh = min(snr_shift, floor(log2(k)))`` and the rounding term
+**Statistics update.** At every output, after the LLR, with
+``sh = min(snr_shift, floor(log2(k)))`` and the rounding term
 ``h = 2^(sh−1)`` (0 when sh is 0):
 
 ``amp = sat_12(amp + ((4·d·y − amp + h) >> sh))``
@@ -345,10 +360,10 @@ it amp settles about 2^(sh−1) units low, and because the variance is the
 small difference 16·pow − amp², the SNR estimate at high SNR would come out
 several times too low.
 
-**Error terms.** From strobe 8 on, every output strobe writes error terms
-for the previous output symbol, with Q' and d' its stored Q and decision and
-d'' the decision before that (the stored values at strobe 8 come from strobes
-6 and 7):
+**Error terms.** From the third output on (k >= 3), every output writes
+error terms for the previous output symbol, with Q' and d' its stored Q and
+decision and d'' the decision before that. Over the lead these terms are
+data-aided, because every d is a known sign:
 
 - ``R1 = (amp·131 + 512) >> 10`` from amp as read, the neighbour term of Q
   (R1/R0 = 0.512);
@@ -369,14 +384,17 @@ Then Q' = Q, d'' = d' and d' = d are stored.
 Verification and burst end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At strobe 13, after the statistics update, the detection is verified against
-the profile's ``verify_thr``. It passes when amp > 0 and
+Verification correlates the matched-filter outputs of lead symbols 5 to
+LEAD_LEN − 1, n = LEAD_LEN − 5 symbols, with their known signs. Every output
+of a lead symbol (lead mode from u = 6, and s = 0 to 13) adds a term to the
+12-bit signed common field ``vfy``, which fol_acq clears at detection. With
+τ = ``verify_thr[15:8]`` of the profile, and y, Q and d of the output,
 
-``amp²·4096 >= verify_thr·pow``,
+``vfy = sat_12(vfy + ((256·d·y − τ·(|y| + |Q|) + 1024) >> 11))``.
 
-that is when the squared correlation coefficient of the last eight lead
-symbols with their known signs, amp_y²/pow_y, is at least
-``verify_thr``/65536.
+A term lies between −191 and 64, so a sum of at most 27 terms that has
+saturated low can never climb back above 0. At strobe 13, after the
+statistics update and the last term, the detection passes when vfy > 0.
 
 - On a pass, the token carries ``verify_pass`` and the record
   ``mode = MODE_TRACK``.
@@ -387,6 +405,31 @@ symbols with their known signs, amp_y²/pow_y, is at least
   ``err_timing = 0`` and ``err_valid = 0``. No symbol of the burst has been
   output, so no job exists.
 
+The sum compares the coherent correlation with the lead pattern against τ/256
+of the summed magnitudes |y| + |Q|, so it checks the sign pattern and the
+phase together. Noise-free symbols with a phase error φ pass while
+cos φ > (τ/256)·(|cos φ| + |sin φ|), which is |φ| < 67° at the reset value of
+τ = 77.
+
+Lead distance. A burst of another profile, with the same preamble, reaches
+verification with a lead that differs from the template in H of the n
+verified symbols. Noise-free, its sum is about (n − 2H − n·τ/256) times the
+symbol amplitude, so verification refuses it when
+
+H >= H_min = floor(n·(256 − τ)/512) + 1,
+
+which is 7 of 19 symbols at LEAD_LEN = 24 and the reset τ, and 10 of 27 at
+LEAD_LEN = 32. In the default build fol_fade's lead estimate takes its sign
+from lead symbols LEAD_LEN − 9 to LEAD_LEN − 2, and its premultiply reaches
+the outputs of lead symbols LEAD_LEN − 12 and later. For the default build,
+H is therefore the smaller of the plain distance and the distance to the
+other pattern with its lead symbols LEAD_LEN − 12 to LEAD_LEN − 1 inverted.
+Keep the lead patterns of every two profiles that can reach one channel at
+least H_min apart. The complement of a pattern is always refused in the lean
+build, and in the default build when 29 − LEAD_LEN <= n·τ/256, which holds
+at the reset τ for every LEAD_LEN from 24 to 32.
+
+
 From strobe 14 on, each output strobe gives a spilled symbol with
 ``sym_valid = 1`` and ``sym_idx = s − 14``. The last one (data position
 N − 1) also carries ``sym_last``, and in the same slot the record gets
@@ -394,9 +437,7 @@ N − 1) also carries ``sym_last``, and in the same slot the record gets
 ``sym_cnt = 0`` and cleared error terms. The record's seq on the
 ``sym_last`` token is therefore the count of bursts the channel has
 finished, this one included, which fol_spill writes into the header. The
-channel searches again from the next slot. ``MODE_GUARD`` is not used, since
-the guard and the preamble of the next burst leave acquisition time to fill
-its history.
+channel searches again from the next slot.
 
 fol_mf changes only its own slice of the view at these transitions. The
 sync slice's marker bit makes the next search start from a clean search
@@ -410,8 +451,8 @@ fol_mf writes ``sym_valid``, ``llr``, ``sym_idx``, ``sym_last``,
 ``verify_pass``, ``verify_fail``, ``snr_est``, ``isi_w`` and ``llr_scale``
 in every token. They are 0 except in the slot that produces a spilled symbol
 (or the verification flags at strobe 13). It writes ``mode``, ``hold``,
-``seq``, ``sym_cnt``, ``err_carrier``, ``err_timing``, ``err_valid`` and its
-slice of the record. fol_fade writes only the interpolants of the token and
+``seq``, ``sym_cnt``, ``err_carrier``, ``err_timing``, ``err_valid``,
+``vfy`` and its slice of the record. fol_fade writes only the interpolants of the token and
 its own slice, and reads ``sym_cnt``.
 
 The matched-filter slice is track-view bits 191:0:
@@ -493,22 +534,24 @@ Registers used
    * - profile ``k``, ``d``, ``p``, ``lead_len``, ``lead_pat``, ``pilot_pat``
      -
      - burst layout of the captured profile
-   * - profile ``verify_thr``
-     - unsigned, 16 fraction bits
-     - verification threshold on the squared correlation coefficient
+   * - profile ``verify_thr[15:8]``
+     - unsigned, 8 fraction bits
+     - τ, weight of the summed magnitudes in the verification sum (bits 7:0
+       are not used)
 
 The profile is ``prof[prof_idx][prof_copy]`` of the record. D must be at
-least 1. The units assume ``LEAD_LEN`` of 10 or more, which the profile
+least 1. The units assume ``LEAD_LEN`` of 20 or more, which the profile
 check's lower limit of 24 ensures. The other fields above are read in
-several cycles of a slot, so change them only while no channel is in verify
-or track mode.
+several cycles of a slot, so change them only while no channel is in lead,
+verify or track mode.
 
 Slot timing
 ~~~~~~~~~~~
 
 Both units capture their token on ``i_slot`` and have their output final
-14 cycles later, inside the 20-cycle slot. fol_mf computes the four complex products of one tap group
-per cycle, and runs the two scale dividers and the position divider at two
+14 cycles later, inside the 20-cycle slot. fol_mf computes the four
+complex products of one tap group per cycle, forms the verification term
+after the filter, and runs the two scale dividers and the position divider at two
 quotient bits per cycle in parallel with the filter. fol_fade uses one
 complex multiplier for the premultiply, shared by the two interpolants, and
 its own position divider. The results are those of the step order above.

@@ -126,8 +126,8 @@ the offset shown plus 4·n, except for the profile copies.
    * - 0x044
      - ``ACQ_THR``
      - RW
-     - 72
-     - ``acq_thr``, bits 15:0
+     - 49
+     - ``acq_thr``, bits 15:0 (fol_acq uses bits 7:0)
    * - 0x048
      - ``NOISE_SHIFT``
      - RW
@@ -560,8 +560,8 @@ are those the link measurements on the model were made with.
      - 6
      -
    * - verification threshold
-     - 0x8000
-     - a squared lead correlation of one half
+     - 0x4D00
+     - τ = 77/256 in the verification sum
 
 Front-end settings and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
