@@ -359,7 +359,8 @@ A committed candidate turns the slot's record as follows:
 - ``mode = MODE_LEAD``, ``hold = 1``, ``prof_idx = ch_profile[ch]``,
   ``prof_copy = prof_cur[prof_idx]``;
 - ``sym_cnt``, ``err_carrier``, ``err_timing``, ``err_valid`` and ``vfy``
-  are cleared, while ``level`` and ``noise`` keep the values read;
+  are cleared, ``level`` is written with its value after step 1 and
+  ``noise`` keeps the value read;
 - the view becomes the track view with the sync slice below and the fade and
   matched-filter slices all 0;
 - ``o_hold_acq_valid`` (with the same index and copy) is asserted for one

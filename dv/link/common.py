@@ -135,14 +135,14 @@ def ideal_fixed_job(cfg, profile, i_val, q_val):
     Ideal means the true timing, carrier phase and frequency and unit gain.
     Every interpolant lies on the burst's own half-symbol grid, at the level
     fol_sync gives at unit NCO gain (four times the input sample). The
-    interpolants start half a symbol ahead of the first strobe after
-    detection, at t = 24 + LEAD_LEN, and fol_fade is left out.
+    interpolants start in lead mode half a symbol ahead of the first strobe
+    after detection, at t = 37, and fol_fade is left out.
     """
     common = frontend.COMMON.unpack(0)
-    common.update(mode=frontend.MODE_VERIFY, hold=1)
+    common.update(mode=frontend.MODE_LEAD, hold=1)
     record = frontend.make_rec(common, 0)
     spill = frontend.Spill(ring_size_pages=16)
-    first = 2 * (24 + profile.lead_len) - 1
+    first = mf_batch.IDEAL_FIRST
     for m in range(first, len(i_val)):
         value = (max(-32768, min(32767, 4 * int(i_val[m]))), max(-32768, min(32767, 4 * int(q_val[m]))))
         tok = frontend.Token(valid=1, ch=0, rec=record, interp_cnt=1, interp_strobe=int(m % 2 == 0),

@@ -35,7 +35,7 @@ class Profile:
     f1: int = 101
     f2: int = 42
     iter_limit: int = 6
-    verify_thr: int = 0x8000
+    verify_thr: int = 0x4D00
 
     @property
     def n(self):

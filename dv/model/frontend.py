@@ -16,7 +16,7 @@ COMMON_W = 96
 MODE_SEARCH = 0
 MODE_VERIFY = 1
 MODE_TRACK = 2
-MODE_GUARD = 3
+MODE_LEAD = 3
 
 COMMON = struct_layout(COMMON_W, [
     ("mode", 2, False),
@@ -30,7 +30,7 @@ COMMON = struct_layout(COMMON_W, [
     ("err_carrier", 10, True),
     ("err_timing", 10, True),
     ("err_valid", 1, False),
-    ("spare", 12, False),
+    ("vfy", 12, True),
 ])
 
 SEARCH_VIEW = Layout(VIEW_W, [
@@ -38,21 +38,19 @@ SEARCH_VIEW = Layout(VIEW_W, [
     ("hist", 414, 159, False),
     ("fill", 158, 151, False),
     ("level_frac", 150, 146, False),
-    ("noise_frac", 145, 138, False),
-    ("prev_metric", 137, 123, False),
-    ("cand_valid", 122, 122, False),
-    ("cand_age", 121, 116, False),
-    ("cand_metric", 115, 101, False),
-    ("cand_minus", 100, 86, False),
-    ("cand_plus", 85, 71, False),
-    ("cand_d_re", 70, 57, True),
-    ("cand_d_im", 56, 43, True),
-    ("warm", 42, 42, False),
-    ("reserved", 41, 41, False),
-    ("cand_s_re", 40, 30, True),
-    ("cand_s_im", 29, 19, True),
-    ("lead_corr", 18, 9, True),
-    ("lead_energy", 8, 0, False),
+    ("warm", 145, 145, False),
+    ("cand_valid", 144, 144, False),
+    ("cand_age", 143, 140, False),
+    ("cand_h", 139, 137, False),
+    ("prev_metric", 136, 121, False),
+    ("cand_metric", 120, 105, False),
+    ("cand_minus", 104, 89, False),
+    ("cand_plus", 88, 73, False),
+    ("cand_lo", 72, 57, False),
+    ("cand_hi", 56, 41, False),
+    ("cand_v_re", 40, 27, True),
+    ("cand_v_im", 26, 13, True),
+    ("reserved", 12, 0, False),
 ])
 
 SYNC_BASE = 256
@@ -98,14 +96,27 @@ LOOP_FIRST_ERR = 8
 LOOP_NARROW = (128, 256)
 
 
-ACQ_THR_RESET = 72
+ACQ_THR_RESET = 49
 NOISE_SHIFT_RESET = 8
 
-# Search after a clean start from this many samples, capturing only after
-# the first, and tighten the lead check when this many history entries are
-# loud
-ACQ_PART_MIN = 32
-ACQ_LOUD_MIN = 52
+# Candidate hold in samples, and the strong-signal floor 13/32
+ACQ_HOLD = 12
+ACQ_STRONG = 13
+
+# Hypothesis bank: h from -4 to 4, h = -3 .. 3 eligible, W(a) at a*3/128 cycle
+ACQ_HYP = 4
+ACQ_HYP_MAX = 3
+ACQ_FREQ_STEP = 393216
+ACQ_W = {a: (int(np.floor(128 * np.cos(2 * np.pi * 3 * a / 128) + 0.5)),
+             int(np.floor(128 * np.sin(2 * np.pi * 3 * a / 128) + 0.5))) for a in (1, 2, 3, 4, 6, 9, 12)}
+
+# Phase carry from the preamble centre to the commit sample, in half samples
+ACQ_CARRY = 87
+
+# Lead mode: first strobe at lead symbol 3, first matched-filter output at
+# strobe 6
+LEAD_FIRST = 3
+MF_FIRST = 6
 
 
 def default_acq_ref(preamble=tx.DEFAULT_PREAMBLE):
@@ -315,14 +326,12 @@ def hist_entries(hist_word):
     return [(hist_word >> (4 * j)) & 0xF for j in range(64)]
 
 
-def acq_correlate(entries, acq_ref, fill=64):
-    """Segment correlations C_0 .. C_3 as (re, im) pairs, entries fill and older counting as 0."""
+def acq_correlate(entries, acq_ref):
+    """Segment correlations C_0 .. C_3 as (re, im) pairs."""
     segments = []
     for s in range(4):
         c_re = c_im = 0
         for k in range(16 * s, 16 * s + 16):
-            if 63 - k >= fill:
-                continue
             r_re, r_im = acq_ref[k]
             q_re, q_im = hist_value(entries[63 - k])
             c_re += r_re * q_re + r_im * q_im
@@ -331,26 +340,71 @@ def acq_correlate(entries, acq_ref, fill=64):
     return segments
 
 
-def loud_count(hist_word):
-    """History entries with the I or the Q magnitude bit set."""
-    return sum(1 for code in hist_entries(hist_word) if code & 0b0101)
+def hist_energy(entries):
+    """Sum of |q|^2 over the history, 128 to 1,152."""
+    return sum(re * re + im * im for re, im in map(hist_value, entries))
 
 
-def lead_check_pass(lead_corr, lead_energy, loud):
-    if loud >= ACQ_LOUD_MIN:
-        return lead_corr >= 0
-    return 6 * lead_corr + lead_energy >= 0
+def ref_energy(acq_ref):
+    return sum(re * re + im * im for re, im in acq_ref)
 
 
-def warm_up_shift(noise_shift, fill):
-    """Noise averaging shift while warm' is 0, a running mean over the fill' - 63 metrics so far."""
-    return min(noise_shift, (fill - 63).bit_length() - 1)
+def hypothesis_bank(segments):
+    """Vq of every hypothesis h = -4 .. 4, as a dict of (re, im)."""
+    (c0r, c0i), (c1r, c1i), (c2r, c2i), (c3r, c3i) = segments
+    a_re, a_im = c0r + c3r, c0i + c3i
+    b_re, b_im = c0r - c3r, c0i - c3i
+    e_re, e_im = c1r + c2r, c1i + c2i
+    g_re, g_im = c1r - c2r, c1i - c2i
+    bank = {0: ((128 * (a_re + e_re)) >> 7, (128 * (a_im + e_im)) >> 7)}
+    for h in range(1, ACQ_HYP + 1):
+        c1, s1 = ACQ_W[h]
+        c3, s3 = ACQ_W[3 * h]
+        common_re = c3 * a_re + c1 * e_re
+        common_im = c3 * a_im + c1 * e_im
+        turn_re = s3 * b_im + s1 * g_im
+        turn_im = s3 * b_re + s1 * g_re
+        bank[h] = ((common_re - turn_re) >> 7, (common_im + turn_im) >> 7)
+        bank[-h] = ((common_re + turn_re) >> 7, (common_im - turn_im) >> 7)
+    return bank
 
 
-def magnitude_estimate(re, im):
-    """max + 3/8 min estimate of |re + j im|."""
-    big, small = max(abs(re), abs(im)), min(abs(re), abs(im))
-    return big + (small >> 2) + (small >> 3)
+def bank_metrics(bank):
+    return {h: (re * re + im * im) >> 11 for h, (re, im) in bank.items()}
+
+
+def best_hypothesis(metrics):
+    """(M, h*): the largest metric of h = -3 .. 3, the lowest h on a tie."""
+    best = -ACQ_HYP_MAX
+    for h in range(-ACQ_HYP_MAX + 1, ACQ_HYP_MAX + 1):
+        if metrics[h] > metrics[best]:
+            best = h
+    return metrics[best], best
+
+
+def parabola_offset(minus, centre, plus):
+    """Peak offset in 1/32 step from three metrics, clamped to half a step."""
+    num = plus - minus
+    den = 2 * (2 * centre - minus - plus)
+    if num == 0:
+        q = 0
+    elif den < 2:
+        q = 16
+    else:
+        q = min((32 * abs(num)) // den, 16)
+    return q if num >= 0 else -q
+
+
+def floor_shift(noise_shift, fill, warm):
+    """Averaging shift of the floor level, a running mean while warm is 0."""
+    return noise_shift if warm else min(noise_shift, fill.bit_length() - 1)
+
+
+def crosses(metric, x, level, floor, acq_thr):
+    """Detection threshold and strong-signal floor of step 6."""
+    level_sq, floor_sq = level * level, floor * floor
+    return (metric << 19) >= (acq_thr & 0xFF) * x and \
+        (metric << 16) * level_sq >= ACQ_STRONG * x * max(level_sq - floor_sq, 0)
 
 
 def cordic_angle(x_in, y_in):
@@ -367,31 +421,21 @@ def cordic_angle(x_in, y_in):
     return to_signed(z, 16)
 
 
-def detection_sync_slice(cand, lead_len):
+def detection_sync_slice(cand):
     """Sync slice written at detection, and the values it was computed from."""
-    a_commit = 2 * (clamp(lead_len, 8, 32) - 7)
-    freq_angle = cordic_angle(cand["cand_d_re"], cand["cand_d_im"])
-    freq = freq_angle * 4096
-    phase_angle = cordic_angle(16 * cand["cand_s_re"], 16 * cand["cand_s_im"])
-    phase = (phase_angle * 256 + ((freq * (15 + 2 * a_commit)) >> 9)) % (1 << 24)
-
-    num = cand["cand_plus"] - cand["cand_minus"]
-    den = 2 * (2 * cand["cand_metric"] - cand["cand_minus"] - cand["cand_plus"])
-    if num == 0:
-        q = 0
-    elif den < 2:
-        q = 16
-    else:
-        q = min((32 * abs(num)) // den, 16)
-    delta = q if num >= 0 else -q
+    delta_f = parabola_offset(cand["cand_lo"], cand["cand_metric"], cand["cand_hi"])
+    freq = (32 * (cand["cand_h"] - ACQ_HYP_MAX) + delta_f) * ACQ_FREQ_STEP
+    phase_angle = cordic_angle(cand["cand_v_re"], cand["cand_v_im"])
+    phase = (phase_angle * 256 + ((freq * ACQ_CARRY) >> 9)) % (1 << 24)
+    delta = parabola_offset(cand["cand_minus"], cand["cand_metric"], cand["cand_plus"])
     pos = 16384 * delta if delta >= 0 else 16384 * (32 + delta)
 
     word = SYNC_SLICE.pack({
         "marker": 1, "sym_next": 1 if delta < 0 else 0, "phase": phase, "freq": freq,
         "rate": 0, "pos": pos, "trate": 0, "h1": 0, "h2": 0, "h3": 0,
     })
-    return word, {"delta": delta, "freq": freq, "phase": phase, "freq_angle": freq_angle,
-                  "phase_angle": phase_angle, "commit_age": a_commit}
+    return word, {"delta": delta, "delta_f": delta_f, "freq": freq, "phase": phase,
+                  "phase_angle": phase_angle, "hyp": cand["cand_h"] - ACQ_HYP_MAX}
 
 
 def acq_step(tok, cfg):
@@ -408,7 +452,6 @@ def acq_step(tok, cfg):
     if sv["marker"]:
         sv = SEARCH_VIEW.unpack(0)
         sv["warm"] = 1
-    profile = cfg.candidate_profile(tok.ch)
     extra = {}
 
     # Quantize to two bits and track the level
@@ -419,11 +462,11 @@ def acq_step(tok, cfg):
     m = (mag_re + mag_im) >> 1
     lx = level * 32 + sv["level_frac"]
     lx = lx + ((32 * m - lx) >> 5)
-    common["level"] = lx >> 5
+    level = lx >> 5
+    common["level"] = level
     sv["level_frac"] = lx % 32
 
     # Shift the history
-    loud = loud_count(sv["hist"])
     hist = ((sv["hist"] << 4) | code) & ((1 << 256) - 1)
     sv["hist"] = hist
     fill = min(sv["fill"] + 1, 128)
@@ -431,67 +474,46 @@ def acq_step(tok, cfg):
     warm_as_read = sv["warm"] == 1
     warm = warm_as_read or fill == 128
     sv["warm"] = int(warm)
-    if fill < (ACQ_PART_MIN if warm_as_read else 64):
-        sv["prev_metric"] = 0
-        tok = replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)
-        return tok
+    held_as_read = sv["cand_valid"] == 1
 
-    # Correlate against the reference
-    entries = hist_entries(hist)
-    segments = acq_correlate(entries, cfg.acq_ref, fill)
-    d_re = sum(segments[s + 1][0] * segments[s][0] + segments[s + 1][1] * segments[s][1] for s in range(3))
-    d_im = sum(segments[s + 1][1] * segments[s][0] - segments[s + 1][0] * segments[s][1] for s in range(3))
-    energy = sum(re * re + im * im for re, im in segments)
-    metric = (energy + 2 * magnitude_estimate(d_re, d_im)) >> 9
-    s_re, s_im = segments[3]
-    extra.update(metric=metric, segments=segments)
+    metric = 0
+    if fill >= 64:
+        # Correlate the segments and combine them per hypothesis
+        entries = hist_entries(hist)
+        segments = acq_correlate(entries, cfg.acq_ref)
+        x = ref_energy(cfg.acq_ref) * hist_energy(entries)
+        bank = hypothesis_bank(segments)
+        metrics = bank_metrics(bank)
+        metric, hyp = best_hypothesis(metrics)
+        extra.update(metric=metric, hyp=hyp, x=x, segments=segments)
 
-    # Age the candidate, check the lead and decide
-    held = sv["cand_valid"] == 1
-    held_as_read = held
-    if held:
-        as_read = {name: sv[name] for name in ("cand_age", "cand_plus", "lead_corr", "lead_energy")}
-        age = sv["cand_age"] + 1
-        sv["cand_age"] = age
-        if age == 1:
-            sv["cand_plus"] = metric
-        if age % 2 == 1 and age >= 5:
-            i = (age - 5) // 2
-            bit_prev = (cfg.preamble >> 31) & 1 if i == 0 else (profile.lead_pat >> (i - 1)) & 1
-            bit_now = (profile.lead_pat >> i) & 1
-            sign = 1 if bit_prev == bit_now else -1
-            n_re, n_im = hist_value(entries[0])
-            o_re, o_im = hist_value(entries[2])
-            sv["lead_corr"] += sign * (n_im * o_re - n_re * o_im)
-            sv["lead_energy"] += n_re * n_re + n_im * n_im
-        a_commit = 2 * (clamp(profile.lead_len, 8, 32) - 7)
-        if age >= a_commit:
-            extra["loud"] = loud
-            if lead_check_pass(sv["lead_corr"], sv["lead_energy"], loud):
+        # Age the candidate and commit it after the hold
+        held = held_as_read
+        if held:
+            age = sv["cand_age"] + 1
+            sv["cand_age"] = age
+            if age == 1:
+                sv["cand_plus"] = metric
+            if age == ACQ_HOLD:
                 return _commit(tok, cfg, common, sv, extra)
 
-            # Drop the candidate, leaving its other fields as read
-            sv.update(as_read, cand_valid=0)
-            held = False
-            extra["dropped"] = True
+        # Compare with the threshold and the strong-signal floor
+        floor = common["noise"] >> 4
+        crossing = warm and fill >= 65 and crosses(metric, x, level, floor, cfg.acq_thr)
+        extra["crossing"] = crossing
+        if crossing and (not held or metric > sv["cand_metric"]):
+            v_re, v_im = bank[hyp]
+            sv.update(cand_valid=1, cand_age=0, cand_metric=metric, cand_minus=sv["prev_metric"], cand_plus=0,
+                      cand_h=hyp + ACQ_HYP_MAX, cand_lo=metrics[hyp - 1], cand_hi=metrics[hyp + 1],
+                      cand_v_re=v_re, cand_v_im=v_im)
+            extra["captured"] = True
 
-    # Compare with the noise-scaled threshold
-    nx = common["noise"] * 256 + sv["noise_frac"]
-    crossing = warm and fill != ACQ_PART_MIN and metric * 4096 >= cfg.acq_thr * nx
-    if crossing and (not held or metric > sv["cand_metric"]):
-        sv.update(cand_valid=1, cand_age=0, cand_metric=metric, cand_minus=sv["prev_metric"],
-                  cand_plus=0, cand_d_re=d_re >> 9, cand_d_im=d_im >> 9, cand_s_re=s_re, cand_s_im=s_im,
-                  lead_corr=0, lead_energy=0)
-        extra["captured"] = True
-
-    # Track the noise while no candidate is held. After a clean start out of
-    # a burst, wait for fill' = 128, since the history may hold the next
-    # preamble before then.
+    # Track the noise floor while no candidate is held. After a clean start
+    # out of a burst, wait for fill' = 128, since the history may hold the
+    # next preamble before then.
     if not held_as_read and (fill == 128 or not warm_as_read):
-        shift = cfg.noise_shift if warm else warm_up_shift(cfg.noise_shift, fill)
-        nx = nx + ((256 * metric - nx) >> shift)
-        common["noise"] = nx >> 8
-        sv["noise_frac"] = nx % 256
+        shift = floor_shift(cfg.noise_shift, fill, warm)
+        common["noise"] = common["noise"] + ((16 * level - common["noise"]) >> shift)
     sv["prev_metric"] = metric
 
     return replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)
@@ -500,10 +522,9 @@ def acq_step(tok, cfg):
 def _commit(tok, cfg, common, sv, extra):
     index = cfg.ch_profile[tok.ch]
     copy = cfg.prof_cur[index]
-    profile = cfg.prof[index][copy]
-    word, info = detection_sync_slice(sv, profile.lead_len)
-    common.update(mode=MODE_VERIFY, hold=1, prof_idx=index, prof_copy=copy,
-                  err_carrier=0, err_timing=0, err_valid=0)
+    word, info = detection_sync_slice(sv)
+    common.update(mode=MODE_LEAD, hold=1, prof_idx=index, prof_copy=copy, sym_cnt=0,
+                  err_carrier=0, err_timing=0, err_valid=0, vfy=0)
     extra.update(info)
     return replace(tok, rec=make_rec(common, with_sync_slice(0, word)), detect=True, extra=extra)
 
@@ -541,7 +562,7 @@ def sync_step(tok, cfg):
     if not tok.valid or tok.is_reset:
         return replace(tok, **cleared)
     common = rec_common(tok.rec)
-    if common["mode"] not in (MODE_VERIFY, MODE_TRACK):
+    if common["mode"] not in (MODE_LEAD, MODE_VERIFY, MODE_TRACK):
         return replace(tok, **cleared)
 
     view = rec_view(tok.rec)
@@ -798,7 +819,7 @@ def mf_step(tok, cfg):
     if not tok.valid or tok.is_reset or tok.interp_cnt == 0:
         return replace(tok, **MF_OUTPUTS)
     common = rec_common(tok.rec)
-    if common["mode"] not in (MODE_VERIFY, MODE_TRACK):
+    if common["mode"] not in (MODE_LEAD, MODE_VERIFY, MODE_TRACK):
         return replace(tok, **MF_OUTPUTS)
 
     profile = record_profile(cfg, common)
@@ -808,64 +829,77 @@ def mf_step(tok, cfg):
               for i in range(15)]
     out = dict(MF_OUTPUTS)
     extra = {}
-    s = common["sym_cnt"]
 
     for k in range(tok.interp_cnt):
         x_re, x_im = tok.interp[k]
         window = [(clamp((x_re + 128) >> 8, -15, 15), clamp((x_im + 128) >> 8, -15, 15))] + window[:15]
         if not (tok.interp_strobe >> k) & 1:
             continue
-        if s >= 6:
-            _mf_output(s, window, st, common, profile, cfg, out, extra)
-        if common["mode"] != MODE_SEARCH:
-            common["sym_cnt"] = s + 1
+        mode, count = common["mode"], common["sym_cnt"]
+        strobe = count if mode == MODE_LEAD else count + profile.lead_len - 13
+        if strobe >= MF_FIRST:
+            _mf_output(strobe, window, st, common, profile, cfg, out, extra)
+        if common["mode"] == MODE_LEAD and count == profile.lead_len - 14:
+            common.update(mode=MODE_VERIFY, sym_cnt=0)
+        elif common["mode"] != MODE_SEARCH:
+            common["sym_cnt"] = count + 1
 
     st["hist"] = sum(_pack_w(*window[i]) << (10 * i) for i in range(15))
     view = _with_slice(view, 0, 192, MF_SLICE.pack(st))
     return replace(tok, rec=make_rec(common, view), extra={**tok.extra, **extra}, **out)
 
 
-def _mf_output(s, window, st, common, profile, cfg, out, extra):
+def verify_term(d, y, q, tau):
+    """One lead symbol's term of the verification sum."""
+    return (256 * d * y - tau * (abs(y) + abs(q)) + 1024) >> 11
+
+
+def _mf_output(strobe, window, st, common, profile, cfg, out, extra):
+    """Output of burst strobe c (0 at the first strobe after detection).
+
+    Output c belongs to lead symbol c - 1 up to c = LEAD_LEN, and to spilled
+    symbol c - LEAD_LEN - 1 after that.
+    """
     # Filter and rotate
     z_re = sum(c * w[0] for c, w in zip(cfg.mf_coef, window))
     z_im = sum(c * w[1] for c, w in zip(cfg.mf_coef, window))
-    r = (s + profile.lead_len + 3) % 4
-    u_re, u_im = rotate(z_re, z_im, r)
+    u_re, u_im = rotate(z_re, z_im, strobe % 4)
     y = sat((u_re + 256) >> 9, 10)
     q = sat((u_im + 256) >> 9, 10)
 
     # Decide
     last = False
-    spilled = s >= 14
-    if s < 14:
-        d = pattern_sign(profile.lead_pat, profile.lead_len - 14 + s)
+    lead = strobe <= profile.lead_len
+    if lead:
+        d = pattern_sign(profile.lead_pat, strobe - 1)
     else:
-        j = s - 14
+        j = strobe - profile.lead_len - 1
         is_pilot, index, _ = spilled_position(j, profile)
         if is_pilot:
             d = pattern_sign(profile.pilot_pat, index)
         else:
             d = 1 if y >= 0 else -1
             last = index == profile.n - 1
-    extra.update(y=y, q=q, d=d, strobe=s)
+    extra.update(y=y, q=q, d=d, strobe=strobe)
 
     # Scale to an LLR
     amp, pow_ = st["amp"], st["pow"]
     inverse, m1, m = mf_scale(amp, pow_, cfg)
-    if spilled:
+    if not lead:
         llr_scale = min((m * amp + 2048) >> 12, 255)
-        out.update(sym_valid=1, sym_idx=s - 14, sym_last=int(last),
+        out.update(sym_valid=1, sym_idx=strobe - profile.lead_len - 1, sym_last=int(last),
                    llr=clamp((y * m + 2048) >> 12, -31, 31), llr_scale=llr_scale,
                    snr_est=min((m1 * amp) >> 9, 65535), isi_w=(llr_scale * 29 + 1024) >> 11)
 
     # Update the statistics
-    shift = min(cfg.snr_shift, (s - 5).bit_length() - 1)
+    count = strobe - MF_FIRST + 1
+    shift = min(cfg.snr_shift, count.bit_length() - 1)
     half = (1 << shift) >> 1
     st["amp"] = sat(amp + ((4 * d * y - amp + half) >> shift), 12)
     st["pow"] = clamp(pow_ + ((y * y - pow_ + half) >> shift), 0, (1 << 18) - 1)
 
     # Write error terms for the previous symbol
-    if s >= 8:
+    if count >= 3:
         d_prev = -1 if st["d_prev"] else 1
         d_prev2 = -1 if st["d_prev2"] else 1
         r1 = (amp * 131 + 512) >> 10
@@ -876,10 +910,12 @@ def _mf_output(s, window, st, common, profile, cfg, out, extra):
     st["d_prev2"] = st["d_prev"]
     st["d_prev"] = int(d < 0)
 
-    # Verify the detection at the end of the lead
-    if s == 13:
-        amp_new, pow_new = st["amp"], st["pow"]
-        if amp_new > 0 and amp_new * amp_new * 4096 >= profile.verify_thr * pow_new:
+    # Add the lead symbol to the verification sum and decide after the last
+    if lead:
+        common["vfy"] = sat(common["vfy"] + verify_term(d, y, q, profile.verify_thr >> 8), 12)
+        extra["vfy"] = common["vfy"]
+    if strobe == profile.lead_len:
+        if common["vfy"] > 0:
             out["verify_pass"] = 1
             common["mode"] = MODE_TRACK
         else:

@@ -7,6 +7,9 @@ import numpy as np
 from . import frontend
 
 # Real part after removing the quarter turn j^r, as weights of (re, im)
+# First interpolant of the ideal-synchronization path (t = 36.5)
+IDEAL_FIRST = 73
+
 ROTATION = np.array([(1, 0), (0, 1), (-1, 0), (0, -1)], dtype=np.int64)
 
 AMP_W = 12
@@ -36,10 +39,10 @@ class BurstBatch:
 
 
 def symbol_plan(profile):
-    """Known sign of every strobe up to the burst's last data symbol, 0 for a data symbol."""
-    known = [0] * 6
-    for s in range(6, 14):
-        known.append(frontend.pattern_sign(profile.lead_pat, profile.lead_len - 14 + s))
+    """Known sign of every burst strobe up to the last data symbol, 0 for a data symbol or no output."""
+    known = [0] * frontend.MF_FIRST
+    for c in range(frontend.MF_FIRST, profile.lead_len + 1):
+        known.append(frontend.pattern_sign(profile.lead_pat, c - 1))
     j = 0
     while True:
         is_pilot, index, _ = frontend.spilled_position(j, profile)
@@ -53,8 +56,8 @@ def symbol_plan(profile):
     return np.array(known, dtype=np.int64)
 
 
-def filter_outputs(cfg, profile, i_val, q_val, first, strobes):
-    """In-phase matched-filter output y of strobes 0 to strobes - 1, as (bursts, strobes)."""
+def filter_outputs(cfg, profile, i_val, q_val, first, strobes, quadrature=False):
+    """Matched-filter output y of strobes 0 to strobes - 1, as (bursts, strobes), and Q with quadrature."""
     taps = len(cfg.mf_coef)
 
     # Quantize the interpolants to the window's five bits
@@ -74,10 +77,24 @@ def filter_outputs(cfg, profile, i_val, q_val, first, strobes):
         z_im += coef * w_im[:, at - tap]
 
     # Rotate and round to ten bits
-    rotation = ROTATION[(np.arange(strobes) + profile.lead_len + 3) % 4]
+    rotation = ROTATION[np.arange(strobes) % 4]
     u_re = rotation[:, 0] * z_re + rotation[:, 1] * z_im
     low, high = -(1 << (Y_W - 1)), (1 << (Y_W - 1)) - 1
-    return np.clip((u_re + 256) >> 9, low, high)
+    y = np.clip((u_re + 256) >> 9, low, high)
+    if not quadrature:
+        return y
+    u_im = rotation[:, 0] * z_im - rotation[:, 1] * z_re
+    return y, np.clip((u_im + 256) >> 9, low, high)
+
+
+def verification_sum(profile, known, y, q):
+    """vfy after the last lead symbol, per burst."""
+    tau = profile.verify_thr >> 8
+    total = np.zeros(y.shape[0], dtype=np.int64)
+    for c in range(frontend.MF_FIRST, profile.lead_len + 1):
+        term = (256 * known[c] * y[:, c] - tau * (np.abs(y[:, c]) + np.abs(q[:, c])) + 1024) >> 11
+        total = np.clip(total + term, -2048, 2047)
+    return total
 
 
 def statistics(cfg, known, y):
@@ -92,8 +109,8 @@ def statistics(cfg, known, y):
     power = np.zeros(count, dtype=np.int64)
     step = np.empty(count, dtype=np.int64)
     amp_low, amp_high = -(1 << (AMP_W - 1)), (1 << (AMP_W - 1)) - 1
-    for s in range(6, strobes):
-        shift = min(cfg.snr_shift, (s - 5).bit_length() - 1)
+    for s in range(frontend.MF_FIRST, strobes):
+        shift = min(cfg.snr_shift, (s - frontend.MF_FIRST + 1).bit_length() - 1)
         half = (1 << shift) >> 1
         np.subtract(signal[s], amp, out=step)
         step += half
@@ -134,12 +151,13 @@ def ideal_fixed_batch(cfg, profile, i_val, q_val):
 
     # Start as the one-burst path does
     common = frontend.COMMON.unpack(0)
-    common.update(mode=frontend.MODE_VERIFY, hold=1)
+    common.update(mode=frontend.MODE_LEAD, hold=1)
     prof = frontend.record_profile(cfg, common)
-    first = 2 * (24 + profile.lead_len) - 1
+    first = IDEAL_FIRST
     known = symbol_plan(prof)
     strobes = len(known)
-    spilled = strobes - 14
+    lead_end = prof.lead_len + 1
+    spilled = strobes - lead_end
     empty = BurstBatch(llrs=np.zeros((count, spilled), dtype=np.int64), valid=np.zeros(count, dtype=bool),
                        snr_est=np.zeros(count, dtype=np.int64), isi_w=np.zeros(count, dtype=np.int64),
                        llr_scale=np.zeros(count, dtype=np.int64), fields=[None] * count)
@@ -148,17 +166,16 @@ def ideal_fixed_batch(cfg, profile, i_val, q_val):
     if max(length - first, 0) // 2 < strobes:
         return empty
 
-    y = filter_outputs(cfg, prof, i_val, q_val, first, strobes)
+    y, q = filter_outputs(cfg, prof, i_val, q_val, first, strobes, quadrature=True)
     amp_read, pow_read = statistics(cfg, known, y)
 
     # Verify at the end of the lead
-    amp_new, pow_new = amp_read[14], pow_read[14]
-    valid = (amp_new > 0) & (amp_new * amp_new * 4096 >= prof.verify_thr * pow_new)
+    valid = verification_sum(prof, known, y, q) > 0
 
     # Scale the spilled symbols
-    amp, power = amp_read[14:strobes].T, pow_read[14:strobes].T
+    amp, power = amp_read[lead_end:strobes].T, pow_read[lead_end:strobes].T
     _, m1, m = mf_scale(amp, power, cfg)
-    llrs = np.clip((y[:, 14:] * m + 2048) >> 12, -31, 31)
+    llrs = np.clip((y[:, lead_end:] * m + 2048) >> 12, -31, 31)
     llr_scale = np.minimum((m[:, -1] * amp[:, -1] + 2048) >> 12, 255)
     snr_est = np.minimum((m1[:, -1] * amp[:, -1]) >> 9, 65535)
     isi_w = (llr_scale * 29 + 1024) >> 11

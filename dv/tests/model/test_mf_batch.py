@@ -11,9 +11,9 @@ SEED = 7311
 # Flat taps overdrive y, which the default taps never reach
 HOT_COEF = [2047] * 16
 
-# Q samples on the negative rail ahead of the first statistics update, which
-# then saturates amp and pow
-RAIL = -2048
+# I samples on the positive rail ahead of the first statistics update, which
+# the rotation of that strobe turns into y = -512, so amp and pow saturate
+RAIL = 2047
 RAIL_SAMPLES = 14
 
 CASES = {
@@ -31,7 +31,7 @@ CASES = {
 
 def extremes(cfg, profile, i_val, q_val, batch):
     """Counts of the clamps and saturations the bursts reached."""
-    first = 2 * (24 + profile.lead_len) - 1
+    first = mf_batch.IDEAL_FIRST
     window = np.concatenate([(4 * i_val[:, first:] + 128) >> 8, (4 * q_val[:, first:] + 128) >> 8])
     known = mf_batch.symbol_plan(profile)
     y = mf_batch.filter_outputs(cfg, profile, i_val, q_val, first, len(known))
@@ -61,10 +61,10 @@ def test_batch_matches_one_burst_path(case):
         i_val = np.array([row[0] for row in rows])
         q_val = np.array([row[1] for row in rows])
 
-        # Drive every other burst's first Q samples to the rail
+        # Drive every other burst's first I samples to the rail
         if settings.get("rail"):
-            first = 2 * (24 + profile.lead_len) - 1
-            q_val[::2, first:first + RAIL_SAMPLES] = RAIL
+            first = mf_batch.IDEAL_FIRST
+            i_val[::2, first:first + RAIL_SAMPLES] = RAIL
 
         # Run both paths
         batch = mf_batch.ideal_fixed_batch(cfg, profile, i_val, q_val)

@@ -9,7 +9,7 @@ LEAD_PROFILE = burst.with_profile(verify_thr=20000)
 
 
 def make_config(profile=LEAD_PROFILE, **changes):
-    cfg = frontend.Config(prof=[[profile, profile] for _ in range(8)], acq_thr=96)
+    cfg = frontend.Config(prof=[[profile, profile] for _ in range(8)])
     for name, value in changes.items():
         setattr(cfg, name, value)
     return cfg
@@ -98,8 +98,7 @@ def test_detection_commit_sample():
     rng = np.random.default_rng(12)
     for delay in (300.0, 301.5, 302.25):
         _, impairments, _, _, run = run_burst(rng, LEAD_PROFILE, delay=delay)
-        commit = 2 * (LEAD_PROFILE.lead_len - 7)
-        expected = delay + 63 + commit
+        expected = delay + 63 + frontend.ACQ_HOLD
         print(f"delay {delay}: detection at sample {run.detects}, peak plus commit near {expected}")
         assert len(run.detects) == 1 and abs(run.detects[0] - expected) <= 1
 
@@ -170,7 +169,7 @@ def test_default_profile_and_lean_build():
     profile = burst.DEFAULT_PROFILE
     for fade_en in (True, False):
         rng = np.random.default_rng(30)
-        cfg = frontend.Config(acq_thr=96, fade_en=fade_en)
+        cfg = frontend.Config(fade_en=fade_en)
         b, _, _, _, run = run_burst(rng, profile, esn0_db=25, freq=-0.012, delay=280.2, cfg=cfg)
         print(f"fade_en {fade_en}: {len(run.bursts)} burst, header {run.bursts[0].fields}")
         assert len(run.bursts) == 1
@@ -202,8 +201,11 @@ def test_reset_mid_burst_discards_burst():
     items = list(zip(i_val, q_val))
     items.insert(560, None)
     run = frontend.run_channel(1, items, make_config())
-    print(f"detections {run.detects}, bursts {len(run.bursts)}")
-    assert len(run.detects) == 1 and not run.bursts
+    print(f"detections {run.detects}, failed verifications {run.false_alarms}, bursts {len(run.bursts)}")
+    assert run.detects[0] < 560 and not run.bursts
+
+    # Check that a detection in the data after the reset fails verification
+    assert len(run.false_alarms) == len(run.detects) - 1
     assert frontend.rec_common(run.record)["seq"] == 0
 
 
@@ -250,7 +252,7 @@ def test_back_to_back_minimum_guard():
     one, _ = channel.receive(first, total, channel.Impairments(delay=300), rng)
     two, _ = channel.receive(second, total, channel.Impairments(delay=start, phase=1.0), rng)
     i_val, q_val = burst.quantize_iq(channel.awgn(one + two, 20, rng), 512)
-    run = frontend.run_channel(0, list(zip(i_val, q_val)), frontend.Config(acq_thr=96))
+    run = frontend.run_channel(0, list(zip(i_val, q_val)), frontend.Config())
     print(f"detections at {run.detects}, second burst starts at sample {start}")
     assert len(run.bursts) == 2
 
@@ -277,49 +279,12 @@ def test_front_end_feeds_decoder():
     rng = np.random.default_rng(40)
     profile = burst.DEFAULT_PROFILE
     b, _, _, _, run = run_burst(rng, profile, esn0_db=10, freq=0.017, delay=300.6, phase=-2.0,
-                                cfg=frontend.Config(acq_thr=96))
+                                cfg=frontend.Config())
     spilled = run.bursts[0]
     expected = records.expected_job(spilled.header, spilled.llrs, maxstar_table=[0] * 8)
     print(f"status {expected.status}, {expected.status_fields['iterations']} iterations")
     assert expected.status == records.STATUS_OK
     assert expected.payload == burst.bits_to_bytes(b.info)
-
-
-def test_failed_lead_check_drops_candidate_as_read():
-    cfg = make_config(acq_thr=0)
-    commit_age = 2 * (LEAD_PROFILE.lead_len - 7)
-    view = frontend.SEARCH_VIEW.pack({
-        "hist": 0x9C3A_51E7 * (1 << 100) + 12345, "fill": 128, "noise_frac": 17, "prev_metric": 55,
-        "cand_valid": 1, "cand_age": commit_age - 1, "cand_metric": 30000, "cand_minus": 40,
-        "cand_plus": 41, "lead_corr": -100, "lead_energy": 300,
-    })
-    tok = frontend.sample_token(4, 300, -200, frontend.make_rec({"level": 200, "noise": 900}, view))
-    out = frontend.acq_step(tok, cfg)
-    before = frontend.SEARCH_VIEW.unpack(view)
-    after = frontend.SEARCH_VIEW.unpack(frontend.rec_view(out.rec))
-    print("after the drop", {name: after[name] for name in ("cand_valid", "cand_age", "lead_corr", "noise_frac")})
-    assert out.extra.get("dropped") and not out.detect
-
-    # Check that the zero threshold recaptures at once, since no candidate is held after the drop
-    assert out.extra.get("captured") and after["cand_valid"] == 1 and after["cand_age"] == 0
-
-    # Check that the noise estimate stays put, because a candidate was held as read
-    assert frontend.rec_common(out.rec)["noise"] == 900 and after["noise_frac"] == before["noise_frac"]
-
-
-def test_failed_lead_check_keeps_fields_without_recapture():
-    cfg = make_config(acq_thr=65535)
-    commit_age = 2 * (LEAD_PROFILE.lead_len - 7)
-    fields = {"fill": 128, "cand_valid": 1, "cand_age": commit_age - 1, "cand_metric": 3000,
-              "cand_minus": 40, "cand_plus": 41, "lead_corr": -100, "lead_energy": 300,
-              "cand_d_re": -77, "cand_s_im": 300}
-    view = frontend.SEARCH_VIEW.pack(fields)
-    tok = frontend.sample_token(4, 300, -200, frontend.make_rec({"level": 200, "noise": 900}, view))
-    after = frontend.SEARCH_VIEW.unpack(frontend.rec_view(frontend.acq_step(tok, cfg).rec))
-    assert after["cand_valid"] == 0
-    for name in ("cand_age", "cand_metric", "cand_minus", "cand_plus", "lead_corr", "lead_energy",
-                 "cand_d_re", "cand_s_im"):
-        assert after[name] == fields[name], name
 
 
 def test_fade_idle_gain_is_unity():
@@ -342,15 +307,15 @@ def test_fade_slice_layout():
 
 
 def test_snr_statistics_round():
-    # Run one lead strobe with k = 7 (shift 2) on y = 40 and d = +1
+    # Run lead-mode strobe 11 (k = 6, shift 2, r = 3) on y = 40 and d = +1
     profile = burst.with_profile(LEAD_PROFILE, lead_pat=0)
     cfg = make_config(profile, snr_shift=6)
-    strobe = 12
-    assert (strobe + profile.lead_len + 3) % 4 == 3
+    strobe = 11
+    assert strobe % 4 == 3
     window = [(0, 0)] * 8 + [(0, -10)] + [(0, 0)] * 7
     st = {"amp": 101, "pow": 1001, "q_prev": 0, "d_prev": 0, "d_prev2": 0}
-    common = {"mode": frontend.MODE_VERIFY, "seq": 0, "hold": 1, "sym_cnt": strobe,
-              "err_carrier": 0, "err_timing": 0, "err_valid": 0}
+    common = {"mode": frontend.MODE_LEAD, "seq": 0, "hold": 1, "sym_cnt": strobe,
+              "err_carrier": 0, "err_timing": 0, "err_valid": 0, "vfy": 0}
     out, extra = {}, {}
     frontend._mf_output(strobe, window, st, common, profile, cfg, out, extra)
     print(f"y {extra['y']}, amp {st['amp']}, pow {st['pow']}")
@@ -387,118 +352,203 @@ def test_fade_first_lead_strobe():
     (100, 700, 100, 0),
 ])
 def test_parabola_without_vertex_clamps(minus, metric, plus, delta):
-    cand = {"cand_metric": metric, "cand_minus": minus, "cand_plus": plus, "cand_d_re": 0, "cand_d_im": 0,
-            "cand_s_re": 0, "cand_s_im": 0}
-    word, info = frontend.detection_sync_slice(cand, 24)
+    cand = {"cand_metric": metric, "cand_minus": minus, "cand_plus": plus, "cand_lo": minus, "cand_hi": plus,
+            "cand_h": 3, "cand_v_re": 100, "cand_v_im": 0}
+    word, info = frontend.detection_sync_slice(cand)
     st = frontend.SYNC_SLICE.unpack(word)
     print(f"metrics {minus}, {metric}, {plus}: fraction {info['delta']}/32, pos {st['pos']}")
-    assert info["delta"] == delta
+    assert info["delta"] == delta and info["delta_f"] == delta
+    assert st["freq"] == delta * frontend.ACQ_FREQ_STEP
     assert st["sym_next"] == (delta < 0)
     assert st["pos"] == 16384 * (delta if delta >= 0 else 32 + delta)
 
 
-def held_candidate_record(hist, lead_corr, lead_energy):
-    """Search record with a candidate one sample before its commit age."""
-    commit_age = 2 * (LEAD_PROFILE.lead_len - 7)
-    view = frontend.SEARCH_VIEW.pack({
-        "hist": hist, "fill": 128, "warm": 1, "cand_valid": 1, "cand_age": commit_age - 1,
-        "cand_metric": 3000, "cand_minus": 900, "cand_plus": 1000, "lead_corr": lead_corr,
-        "lead_energy": lead_energy,
-    })
-    return frontend.make_rec({"level": 200, "noise": 300}, view)
+def test_hypothesis_bank_matches_rotation():
+    rng = np.random.default_rng(60)
+    for _ in range(200):
+        segments = [tuple(int(v) for v in rng.integers(-768, 769, 2)) for _ in range(4)]
+        bank = frontend.hypothesis_bank(segments)
+        for h in range(-4, 5):
+            exact = sum(complex(*c) * np.exp(-2j * np.pi * h * (2 * s - 3) * 3 / 128) for s, c in enumerate(segments))
+            got = complex(*bank[h])
+            spread = sum(abs(complex(*c)) for c in segments)
+            assert abs(got - exact) < 2 + 0.0056 * spread, (h, got, exact)
 
 
-@pytest.mark.parametrize("loud, lead_corr, lead_energy, commits", [
-    (64, -1, 120, False),
-    (52, -1, 120, False),
-    (51, -1, 120, True),
-    (64, 0, 120, True),
-    (0, -20, 120, True),
-    (0, -21, 120, False),
-    (51, -30, 180, True),
-    (51, -31, 180, False),
+def test_best_hypothesis_prefers_the_lowest_on_a_tie():
+    metrics = {h: 10 for h in range(-4, 5)}
+    metrics[4] = 99
+    assert frontend.best_hypothesis(metrics) == (10, -3)
+    metrics[1] = metrics[2] = 50
+    assert frontend.best_hypothesis(metrics) == (50, 1)
+
+
+@pytest.mark.parametrize("freq", [-0.02, -0.0117, 0.0, 0.003, 0.0176, 0.02])
+def test_bank_finds_the_carrier_offset(freq):
+    rng = np.random.default_rng(61)
+    _, _, _, _, run = run_burst(rng, LEAD_PROFILE, esn0_db=20, freq=freq)
+    info = run.detect_info[0]
+    step = 2 * 3 / 1024
+    print(f"offset {freq:+.4f}: hypothesis {info['hyp']}, refined {info['freq'] / 2 ** 31:+.4f} cycle per symbol")
+    assert abs(info["hyp"] * step - freq) <= 0.5 * step + 1e-9
+    assert abs(info["freq"] / 2 ** 31 - freq) < 0.0015
+
+
+@pytest.mark.parametrize("metric, level, floor, thr, expected", [
+    (1000, 300, 300, 49, True),
+    (999, 300, 300, 49, False),
+    (4000, 600, 100, 49, True),
+    (3999, 600, 100, 49, False),
+    (0, 0, 0, 0, True),
 ])
-def test_lead_check_tightens_in_a_loud_history(loud, lead_corr, lead_energy, commits):
-    cfg = make_config(acq_thr=65535)
-
-    # Make the newest entries loud (I magnitude bit set) and the rest quiet
-    hist = sum(0b0100 << (4 * j) for j in range(loud))
-    tok = frontend.sample_token(6, 40, -40, held_candidate_record(hist, lead_corr, lead_energy))
-    out = frontend.acq_step(tok, cfg)
-    print(f"loud {loud}, lead sum {lead_corr} of {lead_energy}: detect {out.detect}, "
-          f"dropped {out.extra.get('dropped', False)}")
-    assert out.extra["loud"] == loud
-    assert out.detect == commits and bool(out.extra.get("dropped")) != commits
+def test_threshold_and_strong_floor(metric, level, floor, thr, expected):
+    # X = 2^19 * 1000 / 49 rounded down puts the threshold exactly at M = 1000
+    x = (1000 << 19) // 49
+    if level == 600:
+        # At L = 6F the floor needs M * 2^16 * L^2 >= 13 X (L^2 - F^2)
+        x = (4000 << 16) * 360000 // (13 * 350000)
+    got = frontend.crosses(metric, x, level, floor, thr)
+    print(f"M {metric}, X {x}, L {level}, F {floor}: crossing {got}")
+    assert got == expected
 
 
-def test_partial_window_counts_missing_entries_as_zero():
-    rng = np.random.default_rng(52)
-    cfg = frontend.Config()
-    entries = [int(v) for v in rng.integers(0, 16, 64)]
-    for fill in (32, 40, 63, 64, 128):
-        kept = [e if j < fill else None for j, e in enumerate(entries)]
-        want = []
-        for s in range(4):
-            c_re = c_im = 0
-            for k in range(16 * s, 16 * s + 16):
-                if kept[63 - k] is None:
-                    continue
-                r_re, r_im = cfg.acq_ref[k]
-                q_re, q_im = frontend.hist_value(kept[63 - k])
-                c_re += r_re * q_re + r_im * q_im
-                c_im += r_re * q_im - r_im * q_re
-            want.append((c_re, c_im))
-        assert frontend.acq_correlate(entries, cfg.acq_ref, fill) == want, fill
-
-
-def test_warm_up_estimate_is_a_running_mean():
-    rng = np.random.default_rng(53)
-    cfg = make_config(noise_shift=8)
-    i_val, q_val = burst.quantize_iq(channel.awgn(np.zeros(130, dtype=complex), 10, rng), 512)
-    record, metrics, estimates = 0, [], []
-    for n in range(130):
+def test_no_metric_before_a_full_history():
+    rng = np.random.default_rng(62)
+    cfg = make_config()
+    i_val, q_val = burst.quantize_iq(channel.awgn(np.zeros(200, dtype=complex), 0, rng), 512)
+    record = frontend.make_rec(frontend.COMMON.unpack(0), 1 << 415)
+    for n in range(70):
         out = frontend.acq_step(frontend.sample_token(1, int(i_val[n]), int(q_val[n]), record), cfg)
         record = out.rec
-        if "metric" in out.extra:
-            metrics.append(out.extra["metric"])
-            sv = frontend.SEARCH_VIEW.unpack(frontend.rec_view(record))
-            estimates.append(frontend.rec_common(record)["noise"] * 256 + sv["noise_frac"])
-
-    # Recompute the estimate with a shift of floor(log2(n)) for the n-th metric
-    nx = 0
-    for n, metric in enumerate(metrics[:64], start=1):
-        nx = nx + ((256 * metric - nx) >> min(8, n.bit_length() - 1))
-        assert estimates[n - 1] == nx, n
-    print(f"first metric {metrics[0]}, estimate after 64 metrics {estimates[63] / 256:.1f}, "
-          f"mean {np.mean(metrics[:64]):.1f}")
-    assert estimates[0] == 256 * metrics[0]
-    assert abs(estimates[63] / 256 - np.mean(metrics[:64])) < 0.25 * np.mean(metrics[:64])
+        sv = frontend.SEARCH_VIEW.unpack(frontend.rec_view(record))
+        assert ("metric" in out.extra) == (n + 1 >= 64)
+        if n + 1 == 64:
+            assert not out.extra["crossing"]
+        if n + 1 < 64:
+            assert sv["prev_metric"] == 0
 
 
-@pytest.mark.parametrize("lost", [-16, -8, 0, 12, 24, 31, 32])
-def test_clean_start_in_a_preamble_still_detects(lost):
-    # A clean start (failed verification) lost the first samples of a preamble,
-    # or came a minimum guard or half of it ahead of the preamble
-    rng = np.random.default_rng(54 + lost)
-    profile = burst.with_profile(LEAD_PROFILE, lead_pat=0x00B5A6C3)
-    cfg = make_config(profile, acq_thr=72, noise_shift=8)
-    b = burst.random_burst(rng, profile)
+def test_held_candidate_commits_after_the_hold():
+    cfg = make_config()
+    view = frontend.SEARCH_VIEW.pack({
+        "fill": 128, "warm": 1, "cand_valid": 1, "cand_age": frontend.ACQ_HOLD - 1, "cand_h": 5,
+        "cand_metric": 3000, "cand_minus": 900, "cand_plus": 1000, "cand_lo": 2000, "cand_hi": 1000,
+        "cand_v_re": 0, "cand_v_im": 500,
+    })
+    rec = frontend.make_rec({"level": 200, "noise": 3000, "vfy": -5, "sym_cnt": 0}, view)
+    out = frontend.acq_step(frontend.sample_token(6, 40, -40, rec), cfg)
+    common = frontend.rec_common(out.rec)
+    st = frontend.SYNC_SLICE.unpack(frontend.sync_slice(frontend.rec_view(out.rec)))
+    delta_f = frontend.parabola_offset(2000, 3000, 1000)
+    print(f"commit: mode {common['mode']}, hypothesis {out.extra['hyp']}, freq {st['freq']}, phase {st['phase']}")
+    assert out.detect and common["mode"] == frontend.MODE_LEAD and common["vfy"] == 0 and common["noise"] == 3000
+    assert st["freq"] == (64 + delta_f) * frontend.ACQ_FREQ_STEP
+    assert st["phase"] == (frontend.cordic_angle(0, 500) * 256 + ((st["freq"] * 87) >> 9)) % (1 << 24)
+
+
+def test_floor_warm_up_is_a_running_mean():
+    rng = np.random.default_rng(53)
+    cfg = make_config(noise_shift=8)
+    i_val, q_val = burst.quantize_iq(channel.awgn(np.zeros(200, dtype=complex), 10, rng), 512)
+    record, levels, floors = 0, [], []
+    for n in range(200):
+        out = frontend.acq_step(frontend.sample_token(1, int(i_val[n]), int(q_val[n]), record), cfg)
+        record = out.rec
+        common = frontend.rec_common(record)
+        levels.append(common["level"])
+        floors.append(common["noise"])
+
+    # Recompute the floor with a shift of floor(log2(n)) for the n-th level, up to fill 127
+    fx = 0
+    for n, level in enumerate(levels[:127], start=1):
+        fx = fx + ((16 * level - fx) >> min(8, n.bit_length() - 1))
+        assert floors[n - 1] == fx, n
+    print(f"level after 127 samples {levels[126]}, floor {floors[126] / 16:.1f}, mean level {np.mean(levels[:127]):.1f}")
+    assert abs(floors[126] / 16 - np.mean(levels[:127])) < 0.25 * np.mean(levels[:127])
+
+
+@pytest.mark.parametrize("ahead", [0, 6, 16, 40])
+def test_clean_start_ahead_of_a_preamble_detects(ahead):
+    # The clean start (end of a burst or a failed verification) comes this many samples ahead of the preamble
+    rng = np.random.default_rng(54 + ahead)
+    cfg = make_config()
+    b = burst.random_burst(rng, LEAD_PROFILE)
     delay = 500.0
     samples, _ = channel.receive(b, int(delay) + 300, channel.Impairments(delay=delay, esn0_db=14), rng)
     i_val, q_val = burst.quantize_iq(samples, 512)
 
-    # Settle the level and noise on the lead-in, then restart the view as fol_mf leaves it
+    # Settle the level and floor on the lead-in, then restart the view as fol_mf leaves it
     record = 0
     for n in range(400):
         record = frontend.acq_step(frontend.sample_token(0, int(i_val[n]), int(q_val[n]), record), cfg).rec
     record = frontend.make_rec(frontend.rec_common(record), 1 << 415)
-    commit_age = 2 * (profile.lead_len - 7)
     detect_at = None
-    for n in range(int(delay) + lost, len(i_val)):
+    for n in range(int(delay) - ahead, len(i_val)):
         out = frontend.acq_step(frontend.sample_token(0, int(i_val[n]), int(q_val[n]), record), cfg)
         record = out.rec
         if out.detect:
             detect_at = n
             break
-    print(f"{lost} preamble samples lost: detection at {detect_at}, peak expected at {delay + 63}")
-    assert detect_at is not None and abs(detect_at - commit_age - (delay + 63)) <= 1
+    print(f"clean start {ahead} samples ahead: detection at {detect_at}, peak expected at {delay + 63}")
+    assert detect_at is not None and abs(detect_at - frontend.ACQ_HOLD - (delay + 63)) <= 1
+
+
+def lead_run(transmitted, profile, fade_en, rng, esn0_db=30.0):
+    """Run a burst whose lead follows transmitted through a receiver expecting profile."""
+    sent = burst.with_profile(profile, lead_pat=transmitted)
+    b = burst.random_burst(rng, sent)
+    impairments = channel.Impairments(delay=300.3, phase=0.4, freq=0.004, esn0_db=esn0_db)
+    samples, _ = channel.receive(b, 300 + 2 * len(b.alpha) + 40, impairments, rng)
+    i_val, q_val = burst.quantize_iq(samples, 512)
+    cfg = make_config(profile, fade_en=fade_en)
+    return frontend.run_channel(0, list(zip(i_val, q_val)), cfg, trace=True)
+
+
+def verified_sum(run):
+    values = [stages["mf"].extra["vfy"] for stages in run.trace if "vfy" in stages["mf"].extra]
+    return values[-1] if values else None
+
+
+def test_lead_mode_hands_over_to_verify_mode():
+    rng = np.random.default_rng(63)
+    run = lead_run(LEAD_PROFILE.lead_pat, LEAD_PROFILE, True, rng)
+    modes = [frontend.rec_common(stages["mf"].rec)["mode"] for stages in run.trace]
+    lead = LEAD_PROFILE.lead_len
+    strobes = [frontend.rec_common(stages["mf"].rec)["sym_cnt"] for stages in run.trace
+               if stages["sync"].interp_strobe and frontend.rec_common(stages["sync"].rec)["mode"] == frontend.MODE_LEAD]
+    print(f"lead-mode strobe counts after each strobe {strobes}")
+    assert strobes == list(range(1, lead - 13)) + [0]
+    assert frontend.MODE_LEAD in modes and len(run.bursts) == 1
+    outputs = sum(1 for stages in run.trace if "vfy" in stages["mf"].extra)
+    assert outputs == lead - 5
+
+
+@pytest.mark.parametrize("fade_en", [True, False], ids=["default", "lean"])
+def test_verification_separates_lead_patterns(fade_en):
+    rng = np.random.default_rng(64)
+    profile = LEAD_PROFILE
+    n = profile.lead_len - 5
+    tau = profile.verify_thr >> 8
+    h_min = n * (256 - tau) // 512 + 1
+    own = profile.lead_pat
+    mask_lead = (1 << profile.lead_len) - 1
+
+    # Flip h_min verified symbols early in the lead, away from fol_fade's part
+    flips = sum(1 << (5 + i) for i in range(h_min))
+    other = own ^ flips
+    complement = own ^ mask_lead
+    results = {}
+    for name, pattern in (("own", own), ("h_min apart", other), ("complement", complement)):
+        run = lead_run(pattern, profile, fade_en, rng)
+        results[name] = (len(run.bursts), len(run.false_alarms), verified_sum(run))
+        print(f"{name}: jobs {results[name][0]}, failed verifications {results[name][1]}, "
+              f"last vfy {results[name][2]}")
+    assert results["own"][0] == 1 and results["own"][2] > 0
+    assert results["h_min apart"][0] == 0 and results["h_min apart"][1] >= 1
+    assert results["complement"][0] == 0 and results["complement"][1] >= 1
+
+
+def test_verification_term_range():
+    assert frontend.verify_term(1, 511, 0, 0) == 64
+    assert frontend.verify_term(-1, 511, 512, 255) == (256 * -511 - 255 * 1023 + 1024) >> 11 == -191
+    assert frontend.verify_term(1, 70, 10, 77) == (17920 - 77 * 80 + 1024) >> 11 == 6

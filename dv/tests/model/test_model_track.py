@@ -175,8 +175,7 @@ def test_llr_units_are_quarter_llr():
 
 
 def raw_sign_errors(fade_en, count, esn0_db, seed):
-    cfg = frontend.Config(prof=[[PROFILE, PROFILE] for _ in range(8)], acq_thr=72, noise_shift=8,
-                          fade_en=fade_en)
+    cfg = frontend.Config(prof=[[PROFILE, PROFILE] for _ in range(8)], fade_en=fade_en)
     rng = np.random.default_rng(seed)
     fixed = twin = symbols = 0
     for _ in range(count):
@@ -186,7 +185,7 @@ def raw_sign_errors(fade_en, count, esn0_db, seed):
         i_val, q_val = burst.quantize_iq(samples, 512)
         run = frontend.run_channel(0, list(zip(i_val.tolist(), q_val.tolist())), cfg)
         reference = float_rx.front_end(samples, b, imp, fade)
-        good = [x for x in run.bursts if abs(x.detect_sample - (imp.delay + 97)) <= 3]
+        good = [x for x in run.bursts if abs(x.detect_sample - (imp.delay + 63 + frontend.ACQ_HOLD)) <= 3]
         if not good:
             continue
         fixed += int(np.sum(np.sign(good[0].llrs) != b.spilled_p))
