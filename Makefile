@@ -9,7 +9,7 @@ LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 .PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
-	link link-fixed link-sync link-fade
+	link link-fixed link-sync link-fade link-acq link-acq-early link-acq-paired
 
 all: ci
 
@@ -157,7 +157,7 @@ LINK_ARGS ?=
 
 link:
 	@status=0; \
-	for target in link-fixed link-sync link-fade; do \
+	for target in link-fixed link-sync link-fade link-acq; do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	exit $$status
@@ -170,4 +170,17 @@ link-sync:
 
 link-fade:
 	$(PYTHON) dv/link/fade.py --jobs $(JOBS) $(LINK_ARGS)
+
+link-acq:
+	@status=0; \
+	for target in link-acq-early link-acq-paired; do \
+	  $(MAKE) --no-print-directory $$target || status=1; \
+	done; \
+	exit $$status
+
+link-acq-early:
+	$(PYTHON) dv/link/acq_early.py --jobs $(JOBS) $(ACQ_ARGS)
+
+link-acq-paired:
+	$(PYTHON) dv/link/acq_paired.py --jobs $(JOBS) $(ACQ_ARGS)
 

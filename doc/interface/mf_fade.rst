@@ -76,8 +76,8 @@ strobe 14.
 
 The quarter-turn rotation of the Laurent symbol of burst symbol b is
 j^(b+1). Both units remove it with the rotation index
-``r = (s + LEAD_LEN + 3) mod 4`` and the map below (the four-symbol delay of
-the filter does not change r).
+``r = (s + LEAD_LEN + 3) mod 4``, or ``r = u mod 4`` in lead mode, and the map
+below (the four-symbol delay of the filter does not change r).
 
 .. list-table::
    :header-rows: 1

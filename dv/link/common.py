@@ -50,6 +50,8 @@ class Counts:
     burst_errors: int = 0
     missed: int = 0
     false_jobs: int = 0
+    detected: int = 0
+    slips: int = 0
     model_errors: int = 0
     messages: list = field(default_factory=list)
 
@@ -71,6 +73,10 @@ class Counts:
     @property
     def miss_rate(self):
         return self.missed / self.bursts if self.bursts else math.nan
+
+    @property
+    def slip_rate(self):
+        return self.slips / self.detected if self.detected else math.nan
 
 
 # Settings
@@ -188,14 +194,44 @@ def count_decoded(counts, infos, decisions, profile):
         counts.burst_errors += int(errors > 0)
 
 
-def decode_variants(task, bursts, missed, infos, spilled, extra=None):
-    """Counts of every decoder variant (a max* table or none) on the same spilled bursts."""
+def decode_variants(task, bursts, missed, infos, spilled, extra=None, ideal=None):
+    """Counts of every decoder variant (a max* table or none) on the same spilled bursts.
+
+    With ideal, the ideally synchronized spill of every burst in spilled (or
+    None), a burst that fails to decode but whose ideal spill decodes counts
+    as a slip.
+    """
     results = {}
     for name, table in task["tables"].items():
         counts = Counts(bursts=bursts, missed=missed, burst_errors=missed, **(extra or {}))
-        count_decoded(counts, infos, decode_fixed(task["profile"], spilled, table), task["profile"])
+        decisions = decode_fixed(task["profile"], spilled, table)
+        count_decoded(counts, infos, decisions, task["profile"])
+        if ideal is not None:
+            counts.detected = len(spilled)
+            failed = [n for n, (info, decided) in enumerate(zip(infos, decisions))
+                      if np.any(decided != info) and ideal[n] is not None]
+            if failed:
+                again = decode_fixed(task["profile"], [ideal[n] for n in failed], table)
+                counts.slips = sum(int(not np.any(decided != infos[n])) for n, decided in zip(failed, again))
         results[name] = counts
     return results
+
+
+def ideal_received(bst, samples, impairments):
+    """12-bit samples of a received burst with its true timing, carrier and frequency removed.
+
+    The carrier is taken off every sample, and the burst is then shifted by
+    its fractional delay with an FFT phase ramp, which keeps the noise
+    white, so that sample m lies at t = m/2 from the burst start.
+    """
+    k = np.arange(len(samples))
+    t = (k - impairments.delay) / 2
+    base = samples * np.conj(impairments.carrier(t))
+    whole = int(np.floor(impairments.delay))
+    fraction = impairments.delay - whole
+    freqs = np.fft.fftfreq(len(base))
+    shifted = np.fft.ifft(np.fft.fft(base) * np.exp(2j * np.pi * freqs * fraction))
+    return burst.quantize_iq(shifted[whole:whole + 2 * len(bst.alpha)], LEVEL)
 
 
 def run_float(task, rng):
@@ -248,6 +284,7 @@ def run_sync(task, rng):
     rate_max = 2.0 * min(cfg.doppler_rate_max, 2047) / 2 ** 32
     infos, spilled = [], []
     extra = dict(false_jobs=0, model_errors=0, messages=[])
+    ideal_rows = []
     for _ in range(task["count"]):
         bst = burst.random_burst(rng, profile)
         impairments = channel.random_impairments(rng, max_freq=task["max_freq"], max_rate=rate_max,
@@ -266,7 +303,17 @@ def run_sync(task, rng):
         if good:
             infos.append(bst.info)
             spilled.append(good[0])
-    return decode_variants(task, task["count"], task["count"] - len(spilled), infos, spilled, extra)
+            ideal_rows.append(ideal_received(bst, samples, impairments))
+
+    # Synchronize the detected bursts ideally on the same samples, to tell slips from decoding errors
+    ideal = []
+    if ideal_rows:
+        ideal_cfg = link_config(replace(profile, verify_thr=0), False, task["config"])
+        batch = mf_batch.ideal_fixed_batch(ideal_cfg, profile, np.array([r[0] for r in ideal_rows]),
+                                           np.array([r[1] for r in ideal_rows]))
+        by_row = iter(batch.spilled())
+        ideal = [next(by_row) if valid else None for valid in batch.valid]
+    return decode_variants(task, task["count"], task["count"] - len(spilled), infos, spilled, extra, ideal)
 
 
 RECEIVERS = {"float": run_float, "fixed": run_fixed, "sync": run_sync}
@@ -373,7 +420,8 @@ def report_point(point, variants):
         c = point.counts[name]
         print(f"  {name:8s} Eb/N0 {point.ebn0:6.2f} dB (Es/N0 {point.esn0:6.2f} dB)  bursts {c.bursts:6d}  "
               f"bit errors {c.bit_errors:6d}/{c.bits:9d}  BER {c.ber:9.3e}  BLER {c.bler:8.3e}  "
-              f"missed {c.missed}", flush=True)
+              f"missed {c.missed}" + (f"  slips {c.slips} of {c.detected} detected ({c.slip_rate:.2e})"
+                                      if c.detected else ""), flush=True)
 
 
 def complete(point, name):

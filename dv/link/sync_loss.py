@@ -15,7 +15,8 @@ def missed_burst_check(runner, label, base, ebn0, name, chunk, bursts):
     """Missed bursts at the Eb/N0 where the loss would be exactly the target."""
     counts = runner.run(dict(base, ebn0=ebn0), -(-bursts // chunk), chunk)[name]
     print(f"  {name:8s} Eb/N0 {ebn0:6.2f} dB  missed {counts.missed} of {counts.bursts}  "
-          f"jobs off the first data symbol {counts.false_jobs}  BER {counts.ber:9.3e}", flush=True)
+          f"jobs off the first data symbol {counts.false_jobs}  BER {counts.ber:9.3e}  "
+          f"slips {counts.slips} of {counts.detected} detected", flush=True)
     rate = counts.miss_rate
     verdict = "PASS" if rate <= MISS_LIMIT and counts.model_errors == 0 else "MISS"
     print(f"{verdict} {label}: missed bursts {counts.missed} of {counts.bursts} ({100 * rate:.2f}%) at Eb/N0 "
