@@ -104,14 +104,15 @@ Detection budget
 
 The budget below is the yardstick for every change to acquisition. It is
 taken at the K = 1,024 operating point of the synchronization-loss target,
-the ideal-synchronization Eb/N0 at BER 1e-4 plus 0.5 dB (Es/N0 near 0.8 dB),
-with the reset settings and the link profile (LEAD_LEN = 24, D = 32,
-P = 4). The missed-burst target of 1% is split between the stages as
-follows.
+the ideal-synchronization Eb/N0 at BER 1e-4 plus 0.5 dB (Es/N0 near 0.8 dB,
+γ = 0.6 per sample), with the reset settings, the default preamble and the
+link profile (LEAD_LEN = 24, D = 32, P = 4). A burst counts as missed when
+no job starts on its first data symbol. The target of at most 1% missed
+bursts is split between the stages as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 22 38
+   :widths: 40 20 40
 
    * - Item
      - Budget
@@ -119,21 +120,18 @@ follows.
    * - Preamble energy, coherent over 64 samples
      - 15.9 dB
      - 32·Es/N0
-   * - Peak coefficient, ideal samples (median)
-     - 0.386
-     - the coefficient saturates at about γ/(1 + γ), γ = 0.6 per sample
-   * - Quantization to 2 bits
-     - 0.375
-     - median, timing and frequency ideal
-   * - Timing, uniform over a sample
-     - 0.359
-     - median, frequency ideal
-   * - Scalloping, half a hypothesis step
-     - 0.366
-     - median, 0.12 dB of coherent loss
-   * - Frequency at the range edge (0.02)
-     - 0.323
-     - median, 0.36 dB inside a segment and 0.41 of a step
+   * - Loss to the 2-bit history
+     - about 0.5 dB
+     - four levels, threshold at the mean magnitude
+   * - Loss to timing
+     - up to 0.3 dB
+     - correlation half a sample off the peak
+   * - Loss to scalloping
+     - up to 0.12 dB
+     - half a hypothesis step, four segments
+   * - Loss inside a segment
+     - up to 0.36 dB
+     - 0.16 cycle of turn over 16 samples at the range edge
    * - Threshold ``ACQ_THR``
      - 49/256
      - 12.3 times the noise mean of 1/64
@@ -146,29 +144,37 @@ follows.
    * - Blind time of a false commit
      - 127 samples
      - hold 12, lead and verification 2·(LEAD_LEN + 1), refill 65
-   * - Bursts lost to false commits
-     - 0.09%
-     - blind time times the crossing rate
-   * - Verification misses (n = 19, τ = 77/256)
+   * - Lost to false commits
      - 0.1%
-     - sum mean 3.1 standard deviations above 0
+     - blind time times the crossing rate
+   * - Lost to early commits
+     - 0.1%
+     - sidelobe plus noise ahead of the peak, default preamble
+   * - Verification misses, n = 19, τ = 64/256
+     - 0.3%
+     - includes the phase drift of the frequency error over the lead
    * - Noise commits that verify
-     - 2%
-     - a false job blinds the channel for one burst (4,800 samples)
-   * - Bursts lost to false jobs
-     - 0.07%
+     - 5%
+     - each such false job blinds the channel for one burst, 4,800 samples
+   * - Lost to false jobs
+     - 0.15%
      -
+   * - Total missed bursts
+     - about 1%
+     - target at most 1%
    * - Slips of detected bursts
      - at most 1e-4
-     - far below 1e-3, so slips stay small against bit errors at BER 1e-4
-   * - Total missed bursts
-     - about 0.7%
-     - target at most 1%
+     - far below the 1e-3 that would show against decoding errors at BER
+       1e-4
 
-A burst counts as missed when no job starts on its first data symbol, and
-as slipped when it was detected and verified but fails to decode with
-synchronization in the loop while it decodes with ideal synchronization
-from the same samples.
+A slip is a burst that was detected and verified and fails to decode with
+synchronization in the loop, while the same samples, synchronized ideally,
+decode. The frequency error at the handover is the largest threat to
+verification. The preamble alone gives an RMS error of about 0.002 cycle
+per symbol at the operating point, which is near its Cramér-Rao bound, and
+the carrier loop, whose error terms come four symbols late out of the
+matched filter, cannot pull much of it in over the lead. Verification
+therefore uses the wide phase window of τ = 64/256.
 
 Early commits
 ~~~~~~~~~~~~~
@@ -177,9 +183,9 @@ A value ahead of the main correlation peak of a burst becomes a commit only
 when it crosses the threshold more than 12 samples before the peak and
 nothing larger follows within 12 samples. A crossing closer to the peak is
 always replaced, because the main peak is larger. The table gives the
-largest coefficient found ahead of the peak of a strong burst (30 dB, every
-timing and phase, both edges of the frequency range, every hypothesis),
-against a smallest main peak of 0.76.
+largest coefficient ahead of the peak of a strong burst (every timing and
+phase, both edges of the frequency range, every hypothesis, 300 bursts at
+30 dB per history), against a smallest main peak of 0.75.
 
 .. list-table::
    :header-rows: 1
@@ -191,12 +197,16 @@ against a smallest main peak of 0.76.
    * - Clean start behind a received burst at the minimum guard
      - up to 7
      - none evaluated
-   * - Noise or silence (search running)
-     - all
-     - 0.20 (lags 19, 20 and 28 to 32)
    * - Guard tone and data of a burst that was not received
      - all
-     - 0.32 (lags 50 to 57)
+     - 0.31 (lags 36 to 41 and 55)
+
+The default preamble (``PREAMBLE`` = 0x86ABBC11) was chosen among 900
+random words for the lowest ratio of the largest value at lags over 12 to
+the main peak, with silence ahead of the preamble, at timings of 0 and half a
+sample and at offsets of 0 and ±0.02 cycle per symbol. Its ratio is 0.067,
+against 0.129 for the earlier default of 0x2E3A91CB, and it halves the
+early commits at the operating point.
 
 Behind a received burst the clean start comes four symbols after its last
 data symbol, so the history holds at most six samples of guard ahead of the
@@ -206,18 +216,17 @@ value more than 7 samples ahead of the next peak is ever compared, and the
 the minimum of 8 symbols.
 
 When the history holds noise or the tail of a burst that was not received,
-values up to 0.32 lie ahead of the peak, which is above the threshold of
+values up to 0.31 lie ahead of the peak, which is above the threshold of
 0.19. The strong-signal floor removes them. A crossing must also reach a
 coefficient of (13/32)·(1 − F²/L²), where L is the level estimate and F the
 noise floor level, a slow average of L taken while no burst is in sight. For
 a burst at a per-sample SNR γ the ratio F²/L² is about 1/(1 + 1.27·γ), so
 the floor is 0.41·1.27γ/(1 + 1.27γ). The main peak is about
-0.85·γ/(1 + γ) and never under 0.76 of that, and the values ahead of it are
-at most 0.42 of the main peak. The floor therefore stays 1.1 to 1.3 times
+0.85·γ/(1 + γ) and never under 0.75 of that, and the values ahead of it are
+at most 0.41 of the main peak. The floor therefore stays 1.1 to 1.3 times
 above the largest value ahead of the peak at every γ, while it stays under
 the main peak by 2.7 dB or more. At the operating point the floor is about
-0.17, under ``ACQ_THR``, so it costs no detections there. Proof (b) below
-counts early commits at 20 dB and above.
+0.17, under ``ACQ_THR``, so it costs no detections there.
 
 The floor level follows a new background through ``NOISE_SHIFT``. After a
 long burst that was not received the floor has risen toward its level, and
@@ -232,21 +241,24 @@ Verification in fol_mf sums, over the n = LEAD_LEN − 5 verified lead
 symbols, the coherent correlation with the lead pattern less τ times the
 summed magnitudes of the complex outputs. It refuses a burst whose lead
 differs from the template in H_min or more of the verified symbols, and the
-rule for H_min (7 at LEAD_LEN = 24) is in the verification section of the
+rule for H_min (8 at LEAD_LEN = 24) is in the verification section of the
 interface specification. Profiles that share a channel must keep their lead
 patterns that far apart. Because the sum is coherent with the phase that
 fol_acq found on the preamble, the complement of a lead pattern is refused
-as well at the reset τ.
+as well, except in the default build at LEAD_LEN = 24, where fol_fade's
+lead estimate takes the sign from the last lead symbols.
 
 Loops and slips
 ~~~~~~~~~~~~~~~
 
 fol_sync keeps its loops, and fol_mf gives them data-aided error terms over
-the lead from lead-mode strobe 8 on. The frequency error at the handover is
-at most half a hypothesis step (0.003 cycle per symbol) before noise, which
-the reset loop gains pull in over the lead. Pilots and data decisions then
-drive the loops. The slip target is at most 1e-4 of detected bursts at the
-operating point, measured by ``make link-sync``.
+the lead from lead-mode strobe 8 on. Pilots and data decisions then drive
+the loops, which keeps the decision-directed terms of the earlier design in
+the data segments. Widening the loop in lead mode (two narrowing steps
+back) was tried on the model and made the frequency error worse, because
+the error terms arrive about five symbols late, so the loop gains are those
+of the earlier design. The slip target is at most 1e-4 of detected bursts
+at the operating point.
 
 Decoder
 -------

@@ -533,8 +533,8 @@ and ``err_valid`` is cleared in the record. When ``err_valid`` is 0 the
 state is unchanged by this step.
 
 The registers set the loop for pull-in, while the frequency error left by
-acquisition (at most half a hypothesis step, 0.003 cycle per symbol, before
-noise) is removed on the known lead symbols. fol_mf writes its first error
+acquisition (about 0.002 cycle per symbol RMS at the operating point of the
+detection budget) is pulled in on the known lead symbols and the pilots. fol_mf writes its first error
 term at lead-mode strobe 8, and ``sym_cnt`` restarts from 0 in verify mode,
 so n steps up 136 and 264 symbols after the start of verify mode. Each step narrows the proportional path by a factor of two
 and the integral path by four, which keeps the damping, and moves the rate

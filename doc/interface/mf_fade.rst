@@ -408,8 +408,8 @@ statistics update and the last term, the detection passes when vfy > 0.
 The sum compares the coherent correlation with the lead pattern against τ/256
 of the summed magnitudes |y| + |Q|, so it checks the sign pattern and the
 phase together. Noise-free symbols with a phase error φ pass while
-cos φ > (τ/256)·(|cos φ| + |sin φ|), which is |φ| < 67° at the reset value of
-τ = 77.
+cos φ > (τ/256)·(|cos φ| + |sin φ|), which is |φ| < 71° at the reset value of
+τ = 64.
 
 Lead distance. A burst of another profile, with the same preamble, reaches
 verification with a lead that differs from the template in H of the n
@@ -418,7 +418,7 @@ symbol amplitude, so verification refuses it when
 
 H >= H_min = floor(n·(256 − τ)/512) + 1,
 
-which is 7 of 19 symbols at LEAD_LEN = 24 and the reset τ, and 10 of 27 at
+which is 8 of 19 symbols at LEAD_LEN = 24 and the reset τ, and 11 of 27 at
 LEAD_LEN = 32. In the default build fol_fade's lead estimate takes its sign
 from lead symbols LEAD_LEN − 9 to LEAD_LEN − 2, and its premultiply reaches
 the outputs of lead symbols LEAD_LEN − 12 and later. For the default build,
@@ -427,7 +427,7 @@ other pattern with its lead symbols LEAD_LEN − 12 to LEAD_LEN − 1 inverted.
 Keep the lead patterns of every two profiles that can reach one channel at
 least H_min apart. The complement of a pattern is always refused in the lean
 build, and in the default build when 29 − LEAD_LEN <= n·τ/256, which holds
-at the reset τ for every LEAD_LEN from 24 to 32.
+at the reset τ for every LEAD_LEN from 25 to 32 but not at 24.
 
 
 From strobe 14 on, each output strobe gives a spilled symbol with

@@ -560,8 +560,8 @@ are those the link measurements on the model were made with.
      - 6
      -
    * - verification threshold
-     - 0x4D00
-     - τ = 77/256 in the verification sum
+     - 0x4000
+     - τ = 64/256 in the verification sum
 
 Front-end settings and tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

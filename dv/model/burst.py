@@ -17,7 +17,7 @@ KIND_DATA = 2
 KIND_PILOT = 3
 KIND_GUARD = 4
 
-DEFAULT_PREAMBLE = 0x2E3A91CB
+DEFAULT_PREAMBLE = 0x86ABBC11
 
 
 @dataclass(frozen=True)
@@ -35,7 +35,7 @@ class Profile:
     f1: int = 101
     f2: int = 42
     iter_limit: int = 6
-    verify_thr: int = 0x4D00
+    verify_thr: int = 0x4000
 
     @property
     def n(self):

@@ -93,7 +93,7 @@ async def sync_random_states(dut):
         drv.set_cfg(cfg)
         for n in range(60):
             mode = int(rng.choice([fe.MODE_TRACK, fe.MODE_VERIFY, fe.MODE_TRACK, fe.MODE_SEARCH,
-                                   fe.MODE_GUARD]))
+                                   fe.MODE_LEAD]))
             rec = track_rec(random_slice(rng), mode=mode, err_carrier=int(rng.integers(-512, 512)),
                             err_timing=int(rng.integers(-512, 512)), err_valid=int(rng.integers(0, 2)))
             tok = fe.sample_token(int(rng.integers(0, 128)), int(rng.integers(-2048, 2048)),
