@@ -303,11 +303,13 @@ def run_sync(task, rng):
         if good:
             infos.append(bst.info)
             spilled.append(good[0])
-            ideal_rows.append(ideal_received(bst, samples, impairments))
+            if not task.get("doppler"):
+                ideal_rows.append(ideal_received(bst, samples, impairments))
 
-    # Synchronize the detected bursts ideally on the same samples, to tell slips from decoding errors
-    ideal = []
-    if ideal_rows:
+    # Synchronize the detected bursts ideally on the same samples, to tell slips from decoding errors.
+    # Fading has no ideal twin here, so slips are counted in AWGN only.
+    ideal = None if task.get("doppler") else []
+    if ideal_rows and ideal is not None:
         ideal_cfg = link_config(replace(profile, verify_thr=0), False, task["config"])
         batch = mf_batch.ideal_fixed_batch(ideal_cfg, profile, np.array([r[0] for r in ideal_rows]),
                                            np.array([r[1] for r in ideal_rows]))
