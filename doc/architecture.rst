@@ -55,10 +55,11 @@ The context RAM holds one 512-bit record per channel (128 x 512, single
 port), read once and written once per slot. The record (``ctx_rec_t``) has a
 96-bit common part and a 416-bit view. The common part holds the mode,
 the captured profile index and copy, the burst sequence number, the symbol
-counter, the level and noise estimates, and the error terms that fol_mf
-passes back to fol_sync. The view is a union. In search mode it is the
-acquisition history of fol_acq. In lead, verify and track mode it is split between
-fol_sync (160 bits), fol_fade (64 bits) and fol_mf (192 bits). A channel is
+counter, the level estimate and noise floor level, the lead verification
+sum, and the error terms that fol_mf passes back to fol_sync. The view is a
+union. In search mode it is the acquisition history of fol_acq. In lead,
+verify and track mode it is split between fol_sync (160 bits), fol_fade
+(64 bits) and fol_mf (192 bits). A channel is
 never in both modes, and this overlay is what keeps the front end inside the
 SRAM budget. Each unit casts its slice to a struct of its own package.
 

@@ -278,7 +278,7 @@ read internal state of fol_spill, fol_spill_wr and fol_jobq.
      - a spilled LLR is +31, or -31 or below
    * - ``c_false_alarm``
      - fol_top
-     - a detection on preamble-like noise is dropped by the lead check
+     - a detection on preamble-like noise is dropped by lead verification
    * - ``c_reset_at_burst_end``
      - fol_spill
      - a channel's reset token follows the token of its burst's last symbol

@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 
 from link import common
-from model import burst, mf_batch
+from model import burst, channel, mf_batch
 
 SEED = 7311
 
@@ -93,3 +93,16 @@ def test_batch_matches_one_burst_path(case):
     # Check that the clamps and saturations were reached
     missing = [name for name in settings["expected"] if seen[name] == 0]
     assert not missing, f"{case}: no burst reached {missing}"
+
+
+def test_ideal_twin_removes_timing_and_carrier():
+    rng = np.random.default_rng(SEED + 1)
+    profile = common.link_profile(64)
+    bst = burst.random_burst(rng, profile)
+    impairments = channel.Impairments(delay=211.37, phase=0.9, freq=0.013)
+    samples, _ = channel.receive(bst, 240 + 2 * len(bst.alpha), impairments, rng)
+    i_twin, q_twin = common.ideal_received(bst, samples, impairments)
+    _, i_val, q_val = common.ideal_samples(bst, None, rng)
+    error = max(np.max(np.abs(i_twin - i_val)[16:-16]), np.max(np.abs(q_twin - q_val)[16:-16]))
+    print(f"largest difference from the ideal samples {error} LSB at a level of 512")
+    assert error <= 12

@@ -29,11 +29,12 @@ one interrupt. The RTL is SystemVerilog for one 320 MHz clock on ASAP7.
 
 - 128 channels at 50 ksym/s, two samples per symbol, on one front end with a
   20-cycle slot per sample and a 512-bit context record per channel.
-- Preamble acquisition with a noise-scaled threshold, a held candidate that a
-  stronger peak can replace, a lead check that tightens in strong signals, a
-  noise estimate kept across bursts so that a channel detects again one
-  minimum guard after a received burst or a dropped false alarm, and coarse
-  timing, frequency and phase by CORDIC.
+- Two-stage preamble acquisition: segment correlations combined coherently
+  over a bank of frequency hypotheses, a threshold on the squared
+  correlation coefficient with a strong-signal floor from the level
+  estimate, a 12-sample candidate hold, and verification of the lead symbols
+  at full precision in fol_mf. Coarse timing and frequency come from
+  parabolas, the phase by CORDIC.
 - NCO derotation, cubic Farrow interpolation, decision-directed carrier and
   timing loops with a Doppler-rate integrator, and a carrier loop that narrows
   as the burst goes on.
