@@ -48,7 +48,7 @@ elab-lean:
 	  hierarchy -check -top fol_top; proc; check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
-.PHONY: ram-report synth synth-lean synth-yosys synth-unit mutants
+.PHONY: ram-report synth synth-lean synth-yosys synth-unit mutants pins
 
 # Generic Yosys synthesis of the lean build, run in CI beside the tests
 synth-lean:
@@ -65,6 +65,10 @@ UNIT_BUILD ?= default
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: FAIL, name the unit with UNIT=<module>"; exit 1; }
 	bash syn/synth_unit.sh $(UNIT) $(UNIT_BUILD)
+
+# Input and output bits of every unit as its own top
+pins:
+	FOL_PINS_OUT=$(BUILD)/pins bash syn/unit_pins.sh
 
 ram-report:
 	@mkdir -p $(BUILD)/synth

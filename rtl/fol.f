@@ -1,4 +1,5 @@
 rtl/fol_pkg.sv
+rtl/fol_ingress_pkg.sv
 rtl/fol_spill_pkg.sv
 rtl/fol_mf_pkg.sv
 rtl/fol_fade_pkg.sv

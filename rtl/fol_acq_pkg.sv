@@ -58,4 +58,19 @@ package fol_acq_pkg;
     logic [ACQ_LEAD_ENERGY_W-1:0]      lead_energy;
   } acq_view_t;
 
+  // Configuration fields read by fol_acq
+  typedef struct packed {
+    logic [5:0]          lead_len;
+    logic [LEAD_MAX-1:0] lead_pat;
+  } acq_prof_t;
+
+  typedef struct packed {
+    logic [PREAMBLE_LEN-1:0]                 preamble;
+    logic [ACQ_HIST-1:0][1:0][ACQ_REF_W-1:0] acq_ref;
+    logic [15:0]                             acq_thr;
+    logic [3:0]                              noise_shift;
+    acq_prof_t [NUM_PROFILES-1:0][1:0]       prof;
+    logic [NUM_PROFILES-1:0]                 prof_cur;
+  } acq_cfg_t;
+
 endpackage

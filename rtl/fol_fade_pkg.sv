@@ -74,4 +74,20 @@ package fol_fade_pkg;
     return value;
   endfunction
 
+  // Configuration fields read by fol_fade
+  typedef struct packed {
+    logic [K_W-1:0]       k;
+    logic [7:0]           d;
+    logic [4:0]           p;
+    logic [5:0]           lead_len;
+    logic [LEAD_MAX-1:0]  lead_pat;
+    logic [PILOT_MAX-1:0] pilot_pat;
+  } fade_prof_t;
+
+  typedef struct packed {
+    logic [3:0]                         fade_shift;
+    logic [15:0]                        fade_slope_max;
+    fade_prof_t [NUM_PROFILES-1:0][1:0] prof;
+  } fade_cfg_t;
+
 endpackage

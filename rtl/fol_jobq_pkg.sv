@@ -102,4 +102,10 @@ package fol_jobq_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Configuration fields read by fol_jobq
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]  ring_base;
+    logic [RING_SIZE_W-1:0] ring_size;
+  } jobq_cfg_t;
+
 endpackage

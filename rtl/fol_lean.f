@@ -1,6 +1,8 @@
 rtl/fol_pkg.sv
+rtl/fol_ingress_pkg.sv
 rtl/fol_spill_pkg.sv
 rtl/fol_mf_pkg.sv
+rtl/fol_fade_pkg.sv
 rtl/fol_siso_pkg.sv
 rtl/fol_acq_pkg.sv
 rtl/fol_sync_pkg.sv

@@ -76,4 +76,22 @@ package fol_mf_pkg;
     logic                       d_prev2;
   } mf_state_t;
 
+  // Configuration fields read by fol_mf
+  typedef struct packed {
+    logic [K_W-1:0]       k;
+    logic [7:0]           d;
+    logic [4:0]           p;
+    logic [5:0]           lead_len;
+    logic [LEAD_MAX-1:0]  lead_pat;
+    logic [PILOT_MAX-1:0] pilot_pat;
+    logic [15:0]          verify_thr;
+  } mf_prof_t;
+
+  typedef struct packed {
+    logic [MF_TAPS-1:0][COEF_W-1:0]   mf_coef;
+    logic [3:0]                       snr_shift;
+    logic [7:0]                       llr_scale_max;
+    mf_prof_t [NUM_PROFILES-1:0][1:0] prof;
+  } mf_cfg_t;
+
 endpackage

@@ -2,6 +2,8 @@
 
 package fol_out_pkg;
 
+  import fol_pkg::*;
+
   typedef enum logic [2:0] {
     OUT_IDLE    = 3'd0,
     OUT_ADDR    = 3'd1,
@@ -14,5 +16,14 @@ package fol_out_pkg;
 
   localparam int PAYLOAD_BYTES_W = 8;
   localparam int STATUS_BEATS = 4;
+
+  // Configuration fields read by fol_out
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]  payload_base;
+    logic [AXI_ADDR_W-1:0]  status_base;
+    logic [AXI_ADDR_W-1:0]  comp_base;
+    logic [COMP_LOG2_W-1:0] comp_log2;
+    logic [COMP_IDX_W-1:0]  comp_tail;
+  } out_cfg_t;
 
 endpackage

@@ -105,4 +105,7 @@ package fol_siso_pkg;
     return half[EXT_W-1:0];
   endfunction
 
+  // Configuration fields read by fol_siso
+  typedef struct packed {logic [MAXSTAR_ENTRIES-1:0][MAXSTAR_W-1:0] maxstar;} siso_cfg_t;
+
 endpackage

@@ -59,4 +59,25 @@ package fol_spill_pkg;
     logic [SEQ_W-1:0]      seq;
   } wr_trk_t;
 
+  // Configuration fields read by fol_spill
+  typedef struct packed {
+    logic [K_W-1:0]       k;
+    logic [7:0]           d;
+    logic [4:0]           p;
+    logic [5:0]           lead_len;
+    logic [LEAD_MAX-1:0]  lead_pat;
+    logic [PILOT_MAX-1:0] pilot_pat;
+    logic [GEN_W-1:0]     gen0;
+    logic [GEN_W-1:0]     gen1;
+    logic [QPP_W-1:0]     f1;
+    logic [QPP_W-1:0]     f2;
+    logic [ITER_W-1:0]    iter_limit;
+  } spill_prof_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0]               ring_base;
+    logic [RING_SIZE_W-1:0]              ring_size;
+    spill_prof_t [NUM_PROFILES-1:0][1:0] prof;
+  } spill_cfg_t;
+
 endpackage

@@ -122,4 +122,14 @@ package fol_sync_pkg;
     return (sum > 5'(LOOP_SHIFT_MAX)) ? 4'(LOOP_SHIFT_MAX) : sum[3:0];
   endfunction
 
+  // Configuration fields read by fol_sync
+  typedef struct packed {
+    logic [3:0]  carrier_kp;
+    logic [3:0]  carrier_ki;
+    logic [3:0]  carrier_kr;
+    logic [3:0]  timing_kp;
+    logic [3:0]  timing_ki;
+    logic [15:0] doppler_rate_max;
+  } sync_cfg_t;
+
 endpackage

@@ -119,6 +119,7 @@ These targets run outside CI:
 | `make link-fade` | burst error rate in Clarke fading with and without fade compensation | 14 minutes on 2 workers |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
+| `make pins` | input and output bits of every unit as its own top, from Yosys | under a minute |
 | `make pnr UNIT=<unit>` | the stock ORFS flow on one unit to a routed layout, checked at the slow and fast corners (`doc/layout.rst`) | one to several hours |
 | `make pnr-gate UNIT=<unit>` | the routed netlist of a unit in Icarus from X through reset | minutes |
 
