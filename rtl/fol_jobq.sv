@@ -8,7 +8,7 @@ module fol_jobq
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    input  cfg_t                    i_cfg,
+    input  jobq_cfg_t               i_cfg,
     // Job entries from fol_spill
     input  logic                    i_job_valid,
     output logic                    o_job_ready,

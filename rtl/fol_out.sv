@@ -5,45 +5,42 @@ module fol_out
   import fol_regs_pkg::*;
   import fol_out_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    // Only the completion-ring and base fields of the configuration are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                    i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  out_cfg_t                  i_cfg,
     // Results from fol_jobq
-    input  logic                    i_res_valid,
-    output logic                    o_res_ready,
-    input  res_t                    i_res,
+    input  logic                      i_res_valid,
+    output logic                      o_res_ready,
+    input  res_t                      i_res,
     // Decision bank reads
-    output logic                    o_dec_rd_en,
-    output logic   [           6:0] o_dec_rd_addr,
-    input  logic                    i_dec_rd_valid,
-    input  logic   [           7:0] i_dec_rd_data,
-    output logic                    o_bank_released,
+    output logic                      o_dec_rd_en,
+    output logic     [           6:0] o_dec_rd_addr,
+    input  logic                      i_dec_rd_valid,
+    input  logic     [           7:0] i_dec_rd_data,
+    output logic                      o_bank_released,
     // AXI write, ID 1
-    output logic                    o_aw_valid,
-    input  logic                    i_aw_ready,
-    output axi_a_t                  o_aw,
-    output logic                    o_w_valid,
-    input  logic                    i_w_ready,
-    output axi_w_t                  o_w,
-    input  logic                    i_b_valid,
-    output logic                    o_b_ready,
+    output logic                      o_aw_valid,
+    input  logic                      i_aw_ready,
+    output axi_a_t                    o_aw,
+    output logic                      o_w_valid,
+    input  logic                      i_w_ready,
+    output axi_w_t                    o_w,
+    input  logic                      i_b_valid,
+    output logic                      o_b_ready,
     // SLVERR and DECERR both count as errors, so RESP[0] is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic   [           1:0] i_b_resp,
+    input  logic     [           1:0] i_b_resp,
     /* verilator lint_on UNUSEDSIGNAL */
     // Completion ring
-    output logic   [COMP_IDX_W-1:0] o_comp_head,
+    output logic     [COMP_IDX_W-1:0] o_comp_head,
     // Quiesce
-    input  logic                    i_quiesce,
-    output logic                    o_idle,
+    input  logic                      i_quiesce,
+    output logic                      o_idle,
     // Events
-    output logic                    o_evt_job_done,
-    output logic                    o_evt_out_err,
-    output logic                    o_evt_early_stop,
-    output logic                    o_evt_crc_fail
+    output logic                      o_evt_job_done,
+    output logic                      o_evt_out_err,
+    output logic                      o_evt_early_stop,
+    output logic                      o_evt_crc_fail
 );
 
   localparam int BEAT_BYTES = AXI_STRB_W;

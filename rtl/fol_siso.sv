@@ -6,38 +6,35 @@ module fol_siso
 #(
     parameter bit MAXSTAR_EN = 1'b1
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    // Only the max* table is used; the port carries the whole register set
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                   i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  siso_cfg_t               i_cfg,
     // Half-iteration control
-    input  dec_job_t               i_job,
-    input  logic                   i_half_start,
-    input  logic                   i_half_outer,
-    input  logic     [ ITER_W-1:0] i_iter,
-    output logic                   o_half_done,
+    input  dec_job_t                i_job,
+    input  logic                    i_half_start,
+    input  logic                    i_half_outer,
+    input  logic      [ ITER_W-1:0] i_iter,
+    output logic                    o_half_done,
     // Channel LLRs from the working bank, one cycle latency
-    output logic                   o_llr_rd_en,
-    output logic     [  SYM_W-1:0] o_llr_rd_addr,
-    input  logic     [  LLR_W-1:0] i_llr_rd_data,
+    output logic                    o_llr_rd_en,
+    output logic      [  SYM_W-1:0] o_llr_rd_addr,
+    input  logic      [  LLR_W-1:0] i_llr_rd_data,
     // A priori reads from fol_ilv, one cycle latency
-    output logic                   o_apri_rd_en,
-    output logic     [CODED_W-1:0] o_apri_rd_idx,
-    input  logic     [  EXT_W-1:0] i_apri_rd_data,
+    output logic                    o_apri_rd_en,
+    output logic      [CODED_W-1:0] o_apri_rd_idx,
+    input  logic      [  EXT_W-1:0] i_apri_rd_data,
     // Extrinsic writes to fol_ilv
-    output logic                   o_ext_wr_en,
-    output logic     [CODED_W-1:0] o_ext_wr_idx,
-    output logic     [  EXT_W-1:0] o_ext_wr_data,
+    output logic                    o_ext_wr_en,
+    output logic      [CODED_W-1:0] o_ext_wr_idx,
+    output logic      [  EXT_W-1:0] o_ext_wr_data,
     // Outer hard decisions
-    output logic                   o_dec_wr_en,
-    output logic     [    K_W-1:0] o_dec_wr_idx,
-    output logic                   o_dec_wr_bit,
+    output logic                    o_dec_wr_en,
+    output logic      [    K_W-1:0] o_dec_wr_idx,
+    output logic                    o_dec_wr_bit,
     // Cycle counters
-    output logic                   o_stat_busy,
-    output logic                   o_stat_iter_done,
-    output logic     [    K_W-1:0] o_stat_k
+    output logic                    o_stat_busy,
+    output logic                    o_stat_iter_done,
+    output logic      [    K_W-1:0] o_stat_k
 );
 
   half_cfg_t                                      cfg;

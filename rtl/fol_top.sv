@@ -2,6 +2,9 @@
 
 module fol_top
   import fol_pkg::*;
+  import fol_jobq_pkg::jobq_cfg_t;
+  import fol_siso_pkg::siso_cfg_t;
+  import fol_out_pkg::out_cfg_t;
 #(
     parameter bit FADE_EN = 1'b1,
     parameter bit MAXSTAR_EN = 1'b1,
@@ -70,104 +73,109 @@ module fol_top
   localparam int FE_STAGES = FADE_EN ? 5 : 4;
 
   // Port readies, held low in reset
-  logic                             tready;
-  logic                             pready;
-  logic                             bready;
-  logic                             rready;
+  logic                               tready;
+  logic                               pready;
+  logic                               bready;
+  logic                               rready;
 
   // Configuration and control
-  cfg_t                             cfg;
-  logic       [    NUM_CH-1:0]      ch_reset;
-  evt_t                             evt;
-  logic                             init_done;
-  logic                             idle;
+  cfg_t                               cfg;
+  logic         [    NUM_CH-1:0]      ch_reset;
+  evt_t                               evt;
+  logic                               init_done;
+  logic                               idle;
+
+  // Unit configuration
+  jobq_cfg_t                          jobq_cfg;
+  siso_cfg_t                          siso_cfg;
+  out_cfg_t                           out_cfg;
 
   // Slot pipeline
-  logic                             slot;
-  fe_tok_t                          tok_ingress;
-  fe_tok_t                          tok_acq;
-  fe_tok_t                          tok_sync;
-  fe_tok_t                          tok_fade;
-  fe_tok_t                          tok_mf;
-  fe_tok_t                          tok_spill;
+  logic                               slot;
+  fe_tok_t                            tok_ingress;
+  fe_tok_t                            tok_acq;
+  fe_tok_t                            tok_sync;
+  fe_tok_t                            tok_fade;
+  fe_tok_t                            tok_mf;
+  fe_tok_t                            tok_spill;
 
   // Profile copy holders
-  logic                             hold_acq_valid;
-  logic       [    PROF_W-1:0]      hold_acq_prof;
-  logic                             hold_acq_copy;
-  logic                             hold_rel_valid;
-  logic       [    PROF_W-1:0]      hold_rel_prof;
-  logic                             hold_rel_copy;
-  logic       [      CH_W-1:0]      overflow_ch;
+  logic                               hold_acq_valid;
+  logic         [    PROF_W-1:0]      hold_acq_prof;
+  logic                               hold_acq_copy;
+  logic                               hold_rel_valid;
+  logic         [    PROF_W-1:0]      hold_rel_prof;
+  logic                               hold_rel_copy;
+  logic         [      CH_W-1:0]      overflow_ch;
 
   // Write arbiter sources: 0 spill, 1 out
-  logic       [           1:0]      wr_aw_valid;
-  logic       [           1:0]      wr_aw_ready;
-  axi_a_t     [           1:0]      wr_aw;
-  logic       [           1:0]      wr_w_valid;
-  logic       [           1:0]      wr_w_ready;
-  axi_w_t     [           1:0]      wr_w;
-  logic       [           1:0]      wr_b_valid;
-  logic       [           1:0]      wr_b_ready;
-  logic       [           1:0][1:0] wr_b_resp;
-  axi_a_t                           m_aw;
-  axi_w_t                           m_w;
-  axi_a_t                           m_ar;
-  axi_r_t                           m_r;
-  logic                             arb_idle;
+  logic         [           1:0]      wr_aw_valid;
+  logic         [           1:0]      wr_aw_ready;
+  axi_a_t       [           1:0]      wr_aw;
+  logic         [           1:0]      wr_w_valid;
+  logic         [           1:0]      wr_w_ready;
+  axi_w_t       [           1:0]      wr_w;
+  logic         [           1:0]      wr_b_valid;
+  logic         [           1:0]      wr_b_ready;
+  logic         [           1:0][1:0] wr_b_resp;
+  axi_a_t                             m_aw;
+  axi_w_t                             m_w;
+  axi_a_t                             m_ar;
+  axi_r_t                             m_r;
+  logic                               arb_idle;
 
   // Jobs
-  logic                             job_valid;
-  logic                             job_ready;
-  job_entry_t                       job;
-  logic                             free_valid;
-  logic                             free_ready;
-  ring_free_t                       free;
-  logic                             abort_valid;
-  logic       [      CH_W-1:0]      abort_ch;
-  logic                             spill_idle;
-  logic                             jobq_idle;
-  logic                             out_idle;
+  logic                               job_valid;
+  logic                               job_ready;
+  job_entry_t                         job;
+  logic                               free_valid;
+  logic                               free_ready;
+  ring_free_t                         free;
+  logic                               abort_valid;
+  logic         [      CH_W-1:0]      abort_ch;
+  logic                               spill_idle;
+  logic                               jobq_idle;
+  logic                               out_idle;
 
   // Decoder
-  dec_job_t                         dec_job;
-  logic                             half_start;
-  logic                             half_outer;
-  logic       [    ITER_W-1:0]      iter;
-  logic                             half_done;
-  logic                             outer_done;
-  logic                             crc_ok;
-  logic                             dec_same;
-  logic                             llr_rd_en;
-  logic       [     SYM_W-1:0]      llr_rd_addr;
-  logic       [     LLR_W-1:0]      llr_rd_data;
-  logic                             apri_rd_en;
-  logic       [   CODED_W-1:0]      apri_rd_idx;
-  logic       [     EXT_W-1:0]      apri_rd_data;
-  logic                             ext_wr_en;
-  logic       [   CODED_W-1:0]      ext_wr_idx;
-  logic       [     EXT_W-1:0]      ext_wr_data;
-  logic                             dec_wr_en;
-  logic       [       K_W-1:0]      dec_wr_idx;
-  logic                             dec_wr_bit;
-  logic                             stat_busy;
-  logic                             stat_iter_done;
-  logic       [       K_W-1:0]      stat_k;
-  logic                             chk_start;
-  prof_t                            chk_prof;
-  logic                             chk_done;
-  logic                             chk_ok;
+  dec_job_t                           dec_job;
+  logic                               half_start;
+  logic                               half_outer;
+  logic         [    ITER_W-1:0]      iter;
+  logic                               half_done;
+  logic                               outer_done;
+  logic                               crc_ok;
+  logic                               dec_same;
+  logic                               llr_rd_en;
+  logic         [     SYM_W-1:0]      llr_rd_addr;
+  logic         [     LLR_W-1:0]      llr_rd_data;
+  logic                               apri_rd_en;
+  logic         [   CODED_W-1:0]      apri_rd_idx;
+  logic         [     EXT_W-1:0]      apri_rd_data;
+  logic                               ext_wr_en;
+  logic         [   CODED_W-1:0]      ext_wr_idx;
+  logic         [     EXT_W-1:0]      ext_wr_data;
+  logic                               dec_wr_en;
+  logic         [       K_W-1:0]      dec_wr_idx;
+  logic                               dec_wr_bit;
+  logic                               stat_busy;
+  logic                               stat_iter_done;
+  logic         [       K_W-1:0]      stat_k;
+  logic                               chk_start;
+  prof_t                              chk_prof;
+  logic                               chk_done;
+  logic                               chk_ok;
 
   // Results
-  logic                             res_valid;
-  logic                             res_ready;
-  res_t                             res;
-  logic                             dec_rd_en;
-  logic       [           6:0]      dec_rd_addr;
-  logic                             dec_rd_valid;
-  logic       [           7:0]      dec_rd_data;
-  logic                             bank_released;
-  logic       [COMP_IDX_W-1:0]      comp_head;
+  logic                               res_valid;
+  logic                               res_ready;
+  res_t                               res;
+  logic                               dec_rd_en;
+  logic         [           6:0]      dec_rd_addr;
+  logic                               dec_rd_valid;
+  logic         [           7:0]      dec_rd_data;
+  logic                               bank_released;
+  logic         [COMP_IDX_W-1:0]      comp_head;
 
   // Registers
   fol_regs #(
@@ -210,6 +218,20 @@ module fol_top
   );
 
   assign idle = spill_idle && jobq_idle && out_idle && arb_idle;
+
+  // Pick each unit's fields out of the register set
+  always_comb begin
+    jobq_cfg.ring_base        = cfg.ring_base;
+    jobq_cfg.ring_size        = cfg.ring_size;
+
+    siso_cfg.maxstar          = cfg.maxstar;
+
+    out_cfg.payload_base      = cfg.payload_base;
+    out_cfg.status_base       = cfg.status_base;
+    out_cfg.comp_base         = cfg.comp_base;
+    out_cfg.comp_log2         = cfg.comp_log2;
+    out_cfg.comp_tail         = cfg.comp_tail;
+  end
 
   // Front end
   fol_ingress #(
@@ -315,7 +337,7 @@ module fol_top
   fol_jobq u_jobq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
+      .i_cfg            (jobq_cfg),
       .i_job_valid      (job_valid),
       .o_job_ready      (job_ready),
       .i_job            (job),
@@ -356,7 +378,7 @@ module fol_top
   ) u_siso (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
+      .i_cfg           (siso_cfg),
       .i_job           (dec_job),
       .i_half_start    (half_start),
       .i_half_outer    (half_outer),
@@ -412,7 +434,7 @@ module fol_top
   fol_out u_out (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
+      .i_cfg           (out_cfg),
       .i_res_valid     (res_valid),
       .o_res_ready     (res_ready),
       .i_res           (res),

@@ -31,7 +31,7 @@ module jobq_once_fv
     input logic       [      SEQ_W-1:0] i_pick
 );
 
-  cfg_t                    cfg;
+  jobq_cfg_t               cfg;
   logic                    job_ready;
   logic                    res_valid;
   res_t                    res;
@@ -78,7 +78,6 @@ module jobq_once_fv
     cfg           = '0;
     cfg.ring_base = i_ring_base;
     cfg.ring_size = i_ring_size;
-    cfg.quiesce   = i_quiesce;
   end
 
   fol_jobq #(

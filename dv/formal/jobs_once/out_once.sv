@@ -24,31 +24,31 @@ module out_once_fv
 
   localparam logic [2:0] ST_IDLE = 3'd0;
 
-  cfg_t                    cfg;
-  logic                    res_ready;
-  logic                    started_r = 1'b0;
-  logic                    held_r;
-  res_t                    res_r;
-  logic   [     SEQ_W-1:0] take_cnt_r;
-  logic   [     SEQ_W-1:0] done_cnt_r;
-  logic                    take;
-  logic                    job_done;
+  out_cfg_t                  cfg;
+  logic                      res_ready;
+  logic                      started_r = 1'b0;
+  logic                      held_r;
+  res_t                      res_r;
+  logic     [     SEQ_W-1:0] take_cnt_r;
+  logic     [     SEQ_W-1:0] done_cnt_r;
+  logic                      take;
+  logic                      job_done;
 
   // Unused outputs of the unit
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    dec_rd_en;
-  logic   [           6:0] dec_rd_addr;
-  logic                    bank_released;
-  logic                    aw_valid;
-  axi_a_t                  aw;
-  logic                    w_valid;
-  axi_w_t                  w;
-  logic                    b_ready;
-  logic   [COMP_IDX_W-1:0] comp_head;
-  logic                    idle;
-  logic                    evt_out_err;
-  logic                    evt_early_stop;
-  logic                    evt_crc_fail;
+  logic                      dec_rd_en;
+  logic     [           6:0] dec_rd_addr;
+  logic                      bank_released;
+  logic                      aw_valid;
+  axi_a_t                    aw;
+  logic                      w_valid;
+  axi_w_t                    w;
+  logic                      b_ready;
+  logic     [COMP_IDX_W-1:0] comp_head;
+  logic                      idle;
+  logic                      evt_out_err;
+  logic                      evt_early_stop;
+  logic                      evt_crc_fail;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -58,7 +58,6 @@ module out_once_fv
     cfg.comp_base    = i_comp_base;
     cfg.comp_log2    = i_comp_log2;
     cfg.comp_tail    = i_comp_tail;
-    cfg.quiesce      = i_quiesce;
   end
 
   fol_out u_out (

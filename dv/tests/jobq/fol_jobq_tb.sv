@@ -2,6 +2,7 @@
 
 module fol_jobq_tb
   import fol_pkg::*;
+  import fol_jobq_pkg::*;
 (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
@@ -78,7 +79,7 @@ module fol_jobq_tb
     output logic                   o_evt_fetch_err
 );
 
-  cfg_t       cfg;
+  jobq_cfg_t  cfg;
   job_entry_t job;
   ring_free_t free;
   axi_a_t     ar;
@@ -90,7 +91,6 @@ module fol_jobq_tb
     cfg           = '0;
     cfg.ring_base = i_ring_base;
     cfg.ring_size = i_ring_size;
-    cfg.quiesce   = i_quiesce;
   end
 
   assign job = '{

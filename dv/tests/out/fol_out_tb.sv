@@ -2,6 +2,7 @@
 
 module fol_out_tb
   import fol_pkg::*;
+  import fol_out_pkg::*;
 (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -55,8 +56,8 @@ module fol_out_tb
     output logic                   evt_crc_fail
 );
 
-  cfg_t   cfg;
-  res_t   res;
+  out_cfg_t cfg;
+  res_t res;
   axi_a_t aw;
   axi_w_t w;
 
@@ -67,7 +68,6 @@ module fol_out_tb
     cfg.comp_base    = comp_base;
     cfg.comp_log2    = comp_log2;
     cfg.comp_tail    = comp_tail;
-    cfg.quiesce      = quiesce;
   end
 
   always_comb begin

@@ -2,6 +2,7 @@
 
 module fol_siso_tb
   import fol_pkg::*;
+  import fol_siso_pkg::*;
 #(
     parameter bit MAXSTAR_EN = 1'b1
 ) (
@@ -38,8 +39,8 @@ module fol_siso_tb
     output logic [                      K_W-1:0] o_stat_k
 );
 
-  cfg_t     cfg;
-  dec_job_t job;
+  siso_cfg_t cfg;
+  dec_job_t  job;
 
   // Fill the fields the engine uses
   always_comb begin
