@@ -6,10 +6,7 @@ module fol_mf
 (
     input  logic    i_clk,
     input  logic    i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The shared configuration is wide and this unit reads only a few fields
-    input  cfg_t    i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  mf_cfg_t i_cfg,
     input  logic    i_slot,
     input  fe_tok_t i_tok,
     output fe_tok_t o_tok,
@@ -74,7 +71,7 @@ module fol_mf
   mf_state_t state_in;
   /* verilator lint_off UNUSEDSIGNAL */
   // The decoder fields of the profile are not used here
-  prof_t prof;
+  mf_prof_t prof;
   /* verilator lint_on UNUSEDSIGNAL */
   logic in_run;
   logic strobe0;

@@ -6,7 +6,7 @@ module fol_spill
 (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
-    input  cfg_t                  i_cfg,
+    input  spill_cfg_t            i_cfg,
     // Slot pipeline
     input  logic                  i_slot,
     input  fe_tok_t               i_tok,
@@ -61,7 +61,7 @@ module fol_spill
   fe_tok_t                        tok_r;
   // The verify threshold belongs to fol_mf
   /* verilator lint_off UNUSEDSIGNAL */
-  prof_t                          prof_r;
+  spill_prof_t                    prof_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [  RING_OFF_W-1:0] ring_units;
 

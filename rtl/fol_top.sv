@@ -2,6 +2,9 @@
 
 module fol_top
   import fol_pkg::*;
+  import fol_fade_pkg::fade_cfg_t;
+  import fol_mf_pkg::mf_cfg_t;
+  import fol_spill_pkg::spill_cfg_t;
   import fol_jobq_pkg::jobq_cfg_t;
   import fol_siso_pkg::siso_cfg_t;
   import fol_out_pkg::out_cfg_t;
@@ -79,13 +82,18 @@ module fol_top
   logic                               rready;
 
   // Configuration and control
+  // The lean build leaves the fade fields unread
+  /* verilator lint_off UNUSEDSIGNAL */
   cfg_t                               cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [    NUM_CH-1:0]      ch_reset;
   evt_t                               evt;
   logic                               init_done;
   logic                               idle;
 
   // Unit configuration
+  mf_cfg_t                            mf_cfg;
+  spill_cfg_t                         spill_cfg;
   jobq_cfg_t                          jobq_cfg;
   siso_cfg_t                          siso_cfg;
   out_cfg_t                           out_cfg;
@@ -221,6 +229,13 @@ module fol_top
 
   // Pick each unit's fields out of the register set
   always_comb begin
+    mf_cfg.mf_coef            = cfg.mf_coef;
+    mf_cfg.snr_shift          = cfg.snr_shift;
+    mf_cfg.llr_scale_max      = cfg.llr_scale_max;
+
+    spill_cfg.ring_base       = cfg.ring_base;
+    spill_cfg.ring_size       = cfg.ring_size;
+
     jobq_cfg.ring_base        = cfg.ring_base;
     jobq_cfg.ring_size        = cfg.ring_size;
 
@@ -231,6 +246,30 @@ module fol_top
     out_cfg.comp_base         = cfg.comp_base;
     out_cfg.comp_log2         = cfg.comp_log2;
     out_cfg.comp_tail         = cfg.comp_tail;
+
+    for (int index = 0; index < NUM_PROFILES; index++) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        mf_cfg.prof[index][copy].k             = cfg.prof[index][copy].k;
+        mf_cfg.prof[index][copy].d             = cfg.prof[index][copy].d;
+        mf_cfg.prof[index][copy].p             = cfg.prof[index][copy].p;
+        mf_cfg.prof[index][copy].lead_len      = cfg.prof[index][copy].lead_len;
+        mf_cfg.prof[index][copy].lead_pat      = cfg.prof[index][copy].lead_pat;
+        mf_cfg.prof[index][copy].pilot_pat     = cfg.prof[index][copy].pilot_pat;
+        mf_cfg.prof[index][copy].verify_thr    = cfg.prof[index][copy].verify_thr;
+
+        spill_cfg.prof[index][copy].k          = cfg.prof[index][copy].k;
+        spill_cfg.prof[index][copy].d          = cfg.prof[index][copy].d;
+        spill_cfg.prof[index][copy].p          = cfg.prof[index][copy].p;
+        spill_cfg.prof[index][copy].lead_len   = cfg.prof[index][copy].lead_len;
+        spill_cfg.prof[index][copy].lead_pat   = cfg.prof[index][copy].lead_pat;
+        spill_cfg.prof[index][copy].pilot_pat  = cfg.prof[index][copy].pilot_pat;
+        spill_cfg.prof[index][copy].gen0       = cfg.prof[index][copy].gen0;
+        spill_cfg.prof[index][copy].gen1       = cfg.prof[index][copy].gen1;
+        spill_cfg.prof[index][copy].f1         = cfg.prof[index][copy].f1;
+        spill_cfg.prof[index][copy].f2         = cfg.prof[index][copy].f2;
+        spill_cfg.prof[index][copy].iter_limit = cfg.prof[index][copy].iter_limit;
+      end
+    end
   end
 
   // Front end
@@ -279,10 +318,28 @@ module fol_top
   );
 
   if (FADE_EN) begin : g_fade
+    fade_cfg_t fade_cfg;
+
+    // Pick the fade fields out of the register set
+    always_comb begin
+      fade_cfg.fade_shift     = cfg.fade_shift;
+      fade_cfg.fade_slope_max = cfg.fade_slope_max;
+      for (int index = 0; index < NUM_PROFILES; index++) begin
+        for (int copy = 0; copy < 2; copy++) begin
+          fade_cfg.prof[index][copy].k         = cfg.prof[index][copy].k;
+          fade_cfg.prof[index][copy].d         = cfg.prof[index][copy].d;
+          fade_cfg.prof[index][copy].p         = cfg.prof[index][copy].p;
+          fade_cfg.prof[index][copy].lead_len  = cfg.prof[index][copy].lead_len;
+          fade_cfg.prof[index][copy].lead_pat  = cfg.prof[index][copy].lead_pat;
+          fade_cfg.prof[index][copy].pilot_pat = cfg.prof[index][copy].pilot_pat;
+        end
+      end
+    end
+
     fol_fade u_fade (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_cfg  (cfg),
+        .i_cfg  (fade_cfg),
         .i_slot (slot),
         .i_tok  (tok_sync),
         .o_tok  (tok_fade)
@@ -294,7 +351,7 @@ module fol_top
   fol_mf u_mf (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
+      .i_cfg            (mf_cfg),
       .i_slot           (slot),
       .i_tok            (tok_fade),
       .o_tok            (tok_mf),
@@ -304,7 +361,7 @@ module fol_top
   fol_spill u_spill (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
+      .i_cfg            (spill_cfg),
       .i_slot           (slot),
       .i_tok            (tok_mf),
       .o_tok            (tok_spill),

@@ -76,6 +76,24 @@ def cfg_word(enable=1, quiesce=0, ch_enable=(1 << NUM_CH) - 1, ring_base=0, ring
                     ring_size=ring_size, prof=prof)
 
 
+SPILL_PROF = Layout([
+    ("k", 11), ("d", 8), ("p", 5), ("lead_len", 6), ("lead_pat", 32), ("pilot_pat", 16),
+    ("gen0", 5), ("gen1", 5), ("f1", 12), ("f2", 12), ("iter_limit", 4),
+])
+SPILL_CFG = Layout([
+    ("ring_base", 40), ("ring_size", 9), ("prof", NUM_PROFILES * 2 * SPILL_PROF.width),
+])
+
+
+def spill_cfg_word(ring_base=0, ring_size=1, profiles=None):
+    """spill_cfg_t word; profiles maps (index, copy) to a dict of prof_t fields."""
+    prof = 0
+    for (index, copy), fields in (profiles or {}).items():
+        values = {name: value for name, value in fields.items() if name in SPILL_PROF.offsets}
+        prof |= SPILL_PROF.pack(**values) << ((index * 2 + copy) * SPILL_PROF.width)
+    return SPILL_CFG.pack(ring_base=ring_base, ring_size=ring_size, prof=prof)
+
+
 def rec_word(**common):
     return REC.pack(common=COMMON.pack(**common))
 

@@ -10,27 +10,18 @@ from model import channel
 from model import frontend as fe
 
 SLOT_CYCLES = 20
-NUM_CH = 128
 LEVEL = 2048.0
 SYNC_MARKER = 1 << 415
 
-PROF_FIELDS = [
-    ("k", 11), ("d", 8), ("p", 5), ("lead_len", 6), ("lead_pat", 32), ("pilot_pat", 16),
-    ("gen0", 5), ("gen1", 5), ("f1", 12), ("f2", 12), ("iter_limit", 4), ("verify_thr", 16),
-]
-PROF_W = sum(w for _, w in PROF_FIELDS)
+# fade_prof_t and fade_cfg_t members in declaration order, first member at the top
+FADE_PROF_FIELDS = [("k", 11), ("d", 8), ("p", 5), ("lead_len", 6), ("lead_pat", 32), ("pilot_pat", 16)]
+FADE_PROF_W = sum(w for _, w in FADE_PROF_FIELDS)
+FADE_CFG_FIELDS = [("fade_shift", 4), ("fade_slope_max", 16), ("prof", 8 * 2 * FADE_PROF_W)]
 
-# cfg_t members in declaration order, first member at the top
-CFG_FIELDS = [
-    ("enable", 1), ("quiesce", 1), ("ch_enable", NUM_CH), ("ch_profile", NUM_CH * 3),
-    ("preamble", 32), ("acq_ref", 64 * 8), ("acq_thr", 16), ("noise_shift", 4),
-    ("mf_coef", 16 * 12), ("maxstar", 8 * 4), ("carrier_kp", 4), ("carrier_ki", 4),
-    ("carrier_kr", 4), ("timing_kp", 4), ("timing_ki", 4), ("doppler_rate_max", 16),
-    ("fade_shift", 4), ("fade_slope_max", 16), ("snr_shift", 4), ("llr_scale_max", 8),
-    ("ring_base", 40), ("ring_size", 9), ("payload_base", 40), ("status_base", 40),
-    ("comp_base", 40), ("comp_log2", 4), ("comp_tail", 16),
-    ("prof", 8 * 2 * PROF_W), ("prof_cur", 8),
-]
+# mf_prof_t and mf_cfg_t members
+MF_PROF_FIELDS = FADE_PROF_FIELDS + [("verify_thr", 16)]
+MF_PROF_W = sum(w for _, w in MF_PROF_FIELDS)
+MF_CFG_FIELDS = [("mf_coef", 16 * 12), ("snr_shift", 4), ("llr_scale_max", 8), ("prof", 8 * 2 * MF_PROF_W)]
 
 
 def _pack(fields, values):
@@ -40,26 +31,33 @@ def _pack(fields, values):
     return word
 
 
-def pack_cfg(cfg):
-    """cfg_t word with the fields fol_fade and fol_mf read."""
-    mf_coef = 0
-    for k, c in enumerate(cfg.mf_coef):
-        mf_coef |= (c & 0xFFF) << (12 * k)
+def _pack_profiles(cfg, fields):
+    width = sum(w for _, w in fields)
     prof = 0
     for index in range(8):
         for copy in range(2):
             p = cfg.prof[index][copy]
-            word = _pack(PROF_FIELDS, {name: getattr(p, name) for name, _ in PROF_FIELDS})
-            prof |= word << ((2 * index + copy) * PROF_W)
-    prof_cur = 0
-    for index, copy in enumerate(cfg.prof_cur):
-        prof_cur |= (copy & 1) << index
+            word = _pack(fields, {name: getattr(p, name) for name, _ in fields})
+            prof |= word << ((2 * index + copy) * width)
+    return prof
+
+
+def pack_cfg(dut, cfg):
+    """fade_cfg_t or mf_cfg_t word of a model Config, for the unit under test."""
+    if dut._name == "fol_fade":
+        values = {
+            "fade_shift": cfg.fade_shift, "fade_slope_max": cfg.fade_slope_max,
+            "prof": _pack_profiles(cfg, FADE_PROF_FIELDS),
+        }
+        return _pack(FADE_CFG_FIELDS, values)
+    mf_coef = 0
+    for k, c in enumerate(cfg.mf_coef):
+        mf_coef |= (c & 0xFFF) << (12 * k)
     values = {
-        "enable": 1, "mf_coef": mf_coef, "fade_shift": cfg.fade_shift,
-        "fade_slope_max": cfg.fade_slope_max, "snr_shift": cfg.snr_shift,
-        "llr_scale_max": cfg.llr_scale_max, "prof": prof, "prof_cur": prof_cur,
+        "mf_coef": mf_coef, "snr_shift": cfg.snr_shift, "llr_scale_max": cfg.llr_scale_max,
+        "prof": _pack_profiles(cfg, MF_PROF_FIELDS),
     }
-    return _pack(CFG_FIELDS, values)
+    return _pack(MF_CFG_FIELDS, values)
 
 
 def make_config(profile, **changes):
@@ -92,7 +90,7 @@ class SlotDriver:
         dut.i_rst_n.value = 0
         dut.i_slot.value = 0
         dut.i_tok.value = 0
-        dut.i_cfg.value = pack_cfg(self.cfg)
+        dut.i_cfg.value = pack_cfg(dut, self.cfg)
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -122,7 +120,7 @@ class SlotDriver:
 
     def set_cfg(self, cfg):
         self.cfg = cfg
-        self.dut.i_cfg.value = pack_cfg(cfg)
+        self.dut.i_cfg.value = pack_cfg(self.dut, cfg)
 
     async def slot(self, tok):
         """Run one slot with tok and return the output token."""

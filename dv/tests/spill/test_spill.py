@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge
 
 from common import runner
 from spill_model import NUM_CH, SpillModel, burst_symbols, llr_byte
-from tests.ingress.fol_types import COMMON, REC, TOK, cfg_word
+from tests.ingress.fol_types import COMMON, REC, TOK, spill_cfg_word
 
 SLOT = 20
 SWEEP = 128
@@ -173,7 +173,7 @@ class Bench:
     async def reset(self):
         dut = self.dut
         dut.i_rst_n.value = 0
-        dut.i_cfg.value = cfg_word(ring_base=RING_BASE, ring_size=self.ring_size, profiles=PROFILES)
+        dut.i_cfg.value = spill_cfg_word(ring_base=RING_BASE, ring_size=self.ring_size, profiles=PROFILES)
         dut.i_slot.value = 0
         dut.i_tok.value = 0
         dut.i_aw_ready.value = 0
