@@ -5,19 +5,16 @@ module fol_acq
   import fol_acq_pkg::*;
   import fol_sync_pkg::*;
 (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The shared configuration is wide and this unit reads only a few fields
-    input  cfg_t                 i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                 i_slot,
-    input  fe_tok_t              i_tok,
-    output fe_tok_t              o_tok,
-    output logic                 o_hold_acq_valid,
-    output logic    [PROF_W-1:0] o_hold_acq_prof,
-    output logic                 o_hold_acq_copy,
-    output logic                 o_evt_detect
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  acq_cfg_t              i_cfg,
+    input  logic                  i_slot,
+    input  fe_tok_t               i_tok,
+    output fe_tok_t               o_tok,
+    output logic                  o_hold_acq_valid,
+    output logic     [PROF_W-1:0] o_hold_acq_prof,
+    output logic                  o_hold_acq_copy,
+    output logic                  o_evt_detect
 );
 
   localparam int CYC_W = SLOT_CNT_W;
@@ -216,7 +213,7 @@ module fol_acq
   end
 
   // Select the profile a detection would capture
-  assign prof_sel = i_cfg.ch_profile[in_r.ch];
+  assign prof_sel = in_r.prof_sel;
   assign prof_copy_sel = i_cfg.prof_cur[prof_sel];
   assign lead_len_sel = i_cfg.prof[prof_sel][prof_copy_sel].lead_len;
   assign lead_clamped = (lead_len_sel < 6'(ACQ_LEAD_MIN)) ? 6'(ACQ_LEAD_MIN)

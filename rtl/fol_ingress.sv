@@ -2,37 +2,38 @@
 
 module fol_ingress
   import fol_pkg::*;
+  import fol_ingress_pkg::*;
 #(
     parameter int FE_STAGES = 5
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  cfg_t                 i_cfg,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  ingress_cfg_t              i_cfg,
     // Sample stream
-    input  logic                 i_s_axis_tvalid,
-    output logic                 o_s_axis_tready,
+    input  logic                      i_s_axis_tvalid,
+    output logic                      o_s_axis_tready,
     // TDATA bits 15:12 and 31:28 carry nothing
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [      31:0] i_s_axis_tdata,
+    input  logic         [      31:0] i_s_axis_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [  CH_W-1:0] i_s_axis_tuser,
+    input  logic         [  CH_W-1:0] i_s_axis_tuser,
     // Channel reset requests
-    input  logic    [NUM_CH-1:0] i_ch_reset,
+    input  logic         [NUM_CH-1:0] i_ch_reset,
     // Slot pipeline
-    output logic                 o_slot,
-    output fe_tok_t              o_tok,
+    output logic                      o_slot,
+    output fe_tok_t                   o_tok,
     // Write-back needs only the record and the hold fields of the token
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fe_tok_t              i_wb_tok,
+    input  fe_tok_t                   i_wb_tok,
     /* verilator lint_on UNUSEDSIGNAL */
     // Profile copy releases
-    output logic                 o_hold_rel_valid,
-    output logic    [PROF_W-1:0] o_hold_rel_prof,
-    output logic                 o_hold_rel_copy,
+    output logic                      o_hold_rel_valid,
+    output logic         [PROF_W-1:0] o_hold_rel_prof,
+    output logic                      o_hold_rel_copy,
     // Overflow
-    output logic                 o_evt_overflow,
-    output logic    [  CH_W-1:0] o_evt_overflow_ch,
-    output logic                 o_init_done
+    output logic                      o_evt_overflow,
+    output logic         [  CH_W-1:0] o_evt_overflow_ch,
+    output logic                      o_init_done
 );
 
   localparam int FIFO_DEPTH = 16;
@@ -281,6 +282,7 @@ module fol_ingress
     o_tok.valid        = tok_valid_r;
     o_tok.is_reset     = tok_reset_r;
     o_tok.ch           = tok_ch_r;
+    o_tok.prof_sel     = tok_valid_r ? i_cfg.ch_profile[tok_ch_r] : '0;
     o_tok.sample       = tok_sample_r;
     o_tok.rec          = (tok_valid_r && !tok_reset_r) ? stored : '0;
     o_tok.hold_in      = tok_valid_r && stored.common.hold;

@@ -144,6 +144,7 @@ package fol_pkg;
     logic                    valid;
     logic                    is_reset;
     logic [CH_W-1:0]         ch;
+    logic [PROF_W-1:0]       prof_sel;
     sample_t sample;
     logic [1:0]              interp_cnt;
     logic [1:0]              interp_strobe;

@@ -6,10 +6,7 @@ module fol_sync
 (
     input  logic    i_clk,
     input  logic    i_rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The shared configuration is wide and this unit reads only a few fields
-    input  cfg_t    i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  sync_cfg_t i_cfg,
     input  logic    i_slot,
     input  fe_tok_t i_tok,
     output fe_tok_t o_tok

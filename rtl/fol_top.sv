@@ -2,6 +2,9 @@
 
 module fol_top
   import fol_pkg::*;
+  import fol_ingress_pkg::ingress_cfg_t;
+  import fol_acq_pkg::acq_cfg_t;
+  import fol_sync_pkg::sync_cfg_t;
   import fol_fade_pkg::fade_cfg_t;
   import fol_mf_pkg::mf_cfg_t;
   import fol_spill_pkg::spill_cfg_t;
@@ -92,6 +95,9 @@ module fol_top
   logic                               idle;
 
   // Unit configuration
+  ingress_cfg_t                       ingress_cfg;
+  acq_cfg_t                           acq_cfg;
+  sync_cfg_t                          sync_cfg;
   mf_cfg_t                            mf_cfg;
   spill_cfg_t                         spill_cfg;
   jobq_cfg_t                          jobq_cfg;
@@ -229,6 +235,24 @@ module fol_top
 
   // Pick each unit's fields out of the register set
   always_comb begin
+    ingress_cfg.enable        = cfg.enable;
+    ingress_cfg.quiesce       = cfg.quiesce;
+    ingress_cfg.ch_enable     = cfg.ch_enable;
+    ingress_cfg.ch_profile    = cfg.ch_profile;
+
+    acq_cfg.preamble          = cfg.preamble;
+    acq_cfg.acq_ref           = cfg.acq_ref;
+    acq_cfg.acq_thr           = cfg.acq_thr;
+    acq_cfg.noise_shift       = cfg.noise_shift;
+    acq_cfg.prof_cur          = cfg.prof_cur;
+
+    sync_cfg.carrier_kp       = cfg.carrier_kp;
+    sync_cfg.carrier_ki       = cfg.carrier_ki;
+    sync_cfg.carrier_kr       = cfg.carrier_kr;
+    sync_cfg.timing_kp        = cfg.timing_kp;
+    sync_cfg.timing_ki        = cfg.timing_ki;
+    sync_cfg.doppler_rate_max = cfg.doppler_rate_max;
+
     mf_cfg.mf_coef            = cfg.mf_coef;
     mf_cfg.snr_shift          = cfg.snr_shift;
     mf_cfg.llr_scale_max      = cfg.llr_scale_max;
@@ -249,6 +273,9 @@ module fol_top
 
     for (int index = 0; index < NUM_PROFILES; index++) begin
       for (int copy = 0; copy < 2; copy++) begin
+        acq_cfg.prof[index][copy].lead_len     = cfg.prof[index][copy].lead_len;
+        acq_cfg.prof[index][copy].lead_pat     = cfg.prof[index][copy].lead_pat;
+
         mf_cfg.prof[index][copy].k             = cfg.prof[index][copy].k;
         mf_cfg.prof[index][copy].d             = cfg.prof[index][copy].d;
         mf_cfg.prof[index][copy].p             = cfg.prof[index][copy].p;
@@ -278,7 +305,7 @@ module fol_top
   ) u_ingress (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
+      .i_cfg            (ingress_cfg),
       .i_s_axis_tvalid  (i_s_axis_tvalid),
       .o_s_axis_tready  (tready),
       .i_s_axis_tdata   (i_s_axis_tdata),
@@ -298,7 +325,7 @@ module fol_top
   fol_acq u_acq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
+      .i_cfg           (acq_cfg),
       .i_slot          (slot),
       .i_tok           (tok_ingress),
       .o_tok           (tok_acq),
@@ -311,7 +338,7 @@ module fol_top
   fol_sync u_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_cfg  (cfg),
+      .i_cfg  (sync_cfg),
       .i_slot (slot),
       .i_tok  (tok_acq),
       .o_tok  (tok_sync)

@@ -227,6 +227,7 @@ class Token:
     valid: int = 0
     is_reset: int = 0
     ch: int = 0
+    prof_sel: int = 0
     sample: tuple = (0, 0)
     interp_cnt: int = 0
     interp_strobe: int = 0
@@ -252,7 +253,7 @@ class Token:
 
 
 TOKEN_MEMBERS = [
-    ("valid", 1, False), ("is_reset", 1, False), ("ch", 7, False),
+    ("valid", 1, False), ("is_reset", 1, False), ("ch", 7, False), ("prof_sel", 3, False),
     ("sample_re", 12, True), ("sample_im", 12, True),
     ("interp_cnt", 2, False), ("interp_strobe", 2, False),
     ("interp1_re", 16, True), ("interp1_im", 16, True),
@@ -289,15 +290,16 @@ def unpack_token(word):
     return tok
 
 
-def sample_token(ch, re, im, rec):
+def sample_token(ch, re, im, rec, prof_sel=0):
+    """Token of a sample, with the channel's profile select as fol_ingress looks it up."""
     common = rec_common(rec)
-    return Token(valid=1, ch=ch, sample=(re, im), rec=rec, hold_in=common["hold"],
+    return Token(valid=1, ch=ch, prof_sel=prof_sel, sample=(re, im), rec=rec, hold_in=common["hold"],
                  hold_in_prof=common["prof_idx"], hold_in_copy=common["prof_copy"])
 
 
-def reset_token(ch, stored_rec):
+def reset_token(ch, stored_rec, prof_sel=0):
     common = rec_common(stored_rec)
-    return Token(valid=1, is_reset=1, ch=ch, rec=0, hold_in=common["hold"],
+    return Token(valid=1, is_reset=1, ch=ch, prof_sel=prof_sel, rec=0, hold_in=common["hold"],
                  hold_in_prof=common["prof_idx"], hold_in_copy=common["prof_copy"])
 
 
@@ -1077,9 +1079,9 @@ def run_channel(ch, samples, cfg, record=0, spill=None, trace=False):
     detect_at = None
     for index, item in enumerate(samples):
         if item is None:
-            tok = reset_token(ch, record)
+            tok = reset_token(ch, record, cfg.ch_profile[ch])
         else:
-            tok = sample_token(ch, int(item[0]), int(item[1]), record)
+            tok = sample_token(ch, int(item[0]), int(item[1]), record, cfg.ch_profile[ch])
         stages = slot_pass(tok, cfg)
         if trace:
             history.append(stages)

@@ -10,23 +10,18 @@ from model import channel
 from model import frontend as fe
 
 SLOT_CYCLES = 20
-NUM_CH = 128
-PROF_FIELDS = [
-    ("k", 11), ("d", 8), ("p", 5), ("lead_len", 6), ("lead_pat", 32), ("pilot_pat", 16),
-    ("gen0", 5), ("gen1", 5), ("f1", 12), ("f2", 12), ("iter_limit", 4), ("verify_thr", 16),
-]
-PROF_W = sum(w for _, w in PROF_FIELDS)
-
-# cfg_t members, first member first, as declared in fol_pkg
-CFG_FIELDS = [
-    ("enable", 1), ("quiesce", 1), ("ch_enable", NUM_CH), ("ch_profile", NUM_CH * 3),
+# acq_prof_t and acq_cfg_t members, first member first, as declared in fol_acq_pkg
+ACQ_PROF_FIELDS = [("lead_len", 6), ("lead_pat", 32)]
+ACQ_PROF_W = sum(w for _, w in ACQ_PROF_FIELDS)
+ACQ_CFG_FIELDS = [
     ("preamble", 32), ("acq_ref", 64 * 8), ("acq_thr", 16), ("noise_shift", 4),
-    ("mf_coef", 16 * 12), ("maxstar", 8 * 4), ("carrier_kp", 4), ("carrier_ki", 4),
-    ("carrier_kr", 4), ("timing_kp", 4), ("timing_ki", 4), ("doppler_rate_max", 16),
-    ("fade_shift", 4), ("fade_slope_max", 16), ("snr_shift", 4), ("llr_scale_max", 8),
-    ("ring_base", 40), ("ring_size", 9), ("payload_base", 40), ("status_base", 40),
-    ("comp_base", 40), ("comp_log2", 4), ("comp_tail", 16),
-    ("prof", 8 * 2 * PROF_W), ("prof_cur", 8),
+    ("prof", 8 * 2 * ACQ_PROF_W), ("prof_cur", 8),
+]
+
+# sync_cfg_t members, as declared in fol_sync_pkg
+SYNC_CFG_FIELDS = [
+    ("carrier_kp", 4), ("carrier_ki", 4), ("carrier_kr", 4), ("timing_kp", 4), ("timing_ki", 4),
+    ("doppler_rate_max", 16),
 ]
 
 
@@ -37,34 +32,41 @@ def _pack(fields, values):
     return word
 
 
-def pack_cfg(cfg):
-    """cfg_t word of a model Config."""
+def pack_acq_cfg(cfg):
+    """acq_cfg_t word of a model Config."""
     acq_ref = 0
     for k, (re, im) in enumerate(cfg.acq_ref):
         acq_ref |= (((im & 0xF) << 4) | (re & 0xF)) << (8 * k)
-    ch_profile = 0
-    for ch, index in enumerate(cfg.ch_profile):
-        ch_profile |= (index & 7) << (3 * ch)
-    ch_enable = 0
-    for ch, bit in enumerate(cfg.ch_enable):
-        ch_enable |= (bit & 1) << ch
     prof = 0
     for index in range(8):
         for copy in range(2):
             p = cfg.prof[index][copy]
-            word = _pack(PROF_FIELDS, {name: getattr(p, name) for name, _ in PROF_FIELDS})
-            prof |= word << ((2 * index + copy) * PROF_W)
+            word = _pack(ACQ_PROF_FIELDS, {name: getattr(p, name) for name, _ in ACQ_PROF_FIELDS})
+            prof |= word << ((2 * index + copy) * ACQ_PROF_W)
     prof_cur = 0
     for index, copy in enumerate(cfg.prof_cur):
         prof_cur |= (copy & 1) << index
     values = {
-        "enable": cfg.enable, "ch_enable": ch_enable, "ch_profile": ch_profile,
         "preamble": cfg.preamble, "acq_ref": acq_ref, "acq_thr": cfg.acq_thr,
-        "noise_shift": cfg.noise_shift, "carrier_kp": cfg.carrier_kp, "carrier_ki": cfg.carrier_ki,
-        "carrier_kr": cfg.carrier_kr, "timing_kp": cfg.timing_kp, "timing_ki": cfg.timing_ki,
-        "doppler_rate_max": cfg.doppler_rate_max, "prof": prof, "prof_cur": prof_cur,
+        "noise_shift": cfg.noise_shift, "prof": prof, "prof_cur": prof_cur,
     }
-    return _pack(CFG_FIELDS, values)
+    return _pack(ACQ_CFG_FIELDS, values)
+
+
+def pack_sync_cfg(cfg):
+    """sync_cfg_t word of a model Config."""
+    return _pack(SYNC_CFG_FIELDS, {name: getattr(cfg, name) for name, _ in SYNC_CFG_FIELDS})
+
+
+def drive_cfg(dut, cfg):
+    """Drive the configuration ports of fol_acq, fol_sync or the chain of both."""
+    if hasattr(dut, "i_acq_cfg"):
+        dut.i_acq_cfg.value = pack_acq_cfg(cfg)
+        dut.i_sync_cfg.value = pack_sync_cfg(cfg)
+    elif dut._name == "fol_acq":
+        dut.i_cfg.value = pack_acq_cfg(cfg)
+    else:
+        dut.i_cfg.value = pack_sync_cfg(cfg)
 
 
 def unit_config(lead_len=24, **changes):
@@ -91,7 +93,7 @@ class SlotDriver:
         dut.i_rst_n.value = 0
         dut.i_slot.value = 0
         dut.i_tok.value = 0
-        dut.i_cfg.value = pack_cfg(self.cfg)
+        drive_cfg(dut, self.cfg)
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -100,7 +102,7 @@ class SlotDriver:
 
     def set_cfg(self, cfg):
         self.cfg = cfg
-        self.dut.i_cfg.value = pack_cfg(cfg)
+        drive_cfg(self.dut, cfg)
 
     async def slot(self, tok):
         """Run one slot with tok and return the output token."""

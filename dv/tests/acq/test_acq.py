@@ -22,7 +22,7 @@ async def feed(drv, cfg, samples, ch=5, rec=0, stop_on_detect=True, label=""):
     detect_at = None
     last = None
     for n, (re, im) in enumerate(samples):
-        tok = fe.sample_token(ch, re, im, rec)
+        tok = fe.sample_token(ch, re, im, rec, cfg.ch_profile[ch])
         want = fe.acq_step(tok, cfg)
         got = await drv.slot(tok)
         diff = fe_unit.token_diff(got, want)
@@ -174,7 +174,7 @@ async def acq_channels_and_passthrough(dut):
     detections = {}
     for n in range(330):
         for ch, samples in channels.items():
-            tok = fe.sample_token(ch, *samples[n], recs[ch])
+            tok = fe.sample_token(ch, *samples[n], recs[ch], cfg.ch_profile[ch])
             want = fe.acq_step(tok, cfg)
             got = await drv.slot(tok)
             diff = fe_unit.token_diff(got, want)

@@ -41,40 +41,18 @@ COMMON = Layout([
 REC = Layout([("common", COMMON.width), ("view", REC_W - COMMON.width)])
 
 TOK = Layout([
-    ("valid", 1), ("is_reset", 1), ("ch", 7), ("re", 12), ("im", 12), ("interp_cnt", 2),
+    ("valid", 1), ("is_reset", 1), ("ch", 7), ("prof_sel", 3), ("re", 12), ("im", 12), ("interp_cnt", 2),
     ("interp_strobe", 2), ("interp", 64), ("freq_est", 16), ("timing_est", 16), ("sym_valid", 1),
     ("llr", 6), ("sym_idx", 12), ("sym_last", 1), ("verify_pass", 1), ("verify_fail", 1),
     ("snr_est", 16), ("isi_w", 8), ("llr_scale", 8), ("hold_in", 1), ("hold_in_prof", 3),
     ("hold_in_copy", 1), ("rec", REC_W),
 ])
 
-PROF = Layout([
-    ("k", 11), ("d", 8), ("p", 5), ("lead_len", 6), ("lead_pat", 32), ("pilot_pat", 16),
-    ("gen0", 5), ("gen1", 5), ("f1", 12), ("f2", 12), ("iter_limit", 4), ("verify_thr", 16),
-])
 NUM_PROFILES = 8
 
-CFG = Layout([
+INGRESS_CFG = Layout([
     ("enable", 1), ("quiesce", 1), ("ch_enable", NUM_CH), ("ch_profile", NUM_CH * 3),
-    ("preamble", 32), ("acq_ref", 64 * 2 * 4), ("acq_thr", 16), ("noise_shift", 4),
-    ("mf_coef", 16 * 12), ("maxstar", 8 * 4), ("carrier_kp", 4), ("carrier_ki", 4),
-    ("carrier_kr", 4), ("timing_kp", 4), ("timing_ki", 4), ("doppler_rate_max", 16),
-    ("fade_shift", 4), ("fade_slope_max", 16), ("snr_shift", 4), ("llr_scale_max", 8),
-    ("ring_base", 40), ("ring_size", 9), ("payload_base", 40), ("status_base", 40),
-    ("comp_base", 40), ("comp_log2", 4), ("comp_tail", 16),
-    ("prof", NUM_PROFILES * 2 * PROF.width), ("prof_cur", NUM_PROFILES),
 ])
-
-
-def cfg_word(enable=1, quiesce=0, ch_enable=(1 << NUM_CH) - 1, ring_base=0, ring_size=1,
-             profiles=None):
-    """Configuration word; profiles maps (index, copy) to a dict of prof_t fields."""
-    prof = 0
-    for (index, copy), fields in (profiles or {}).items():
-        prof |= PROF.pack(**fields) << ((index * 2 + copy) * PROF.width)
-    return CFG.pack(enable=enable, quiesce=quiesce, ch_enable=ch_enable, ring_base=ring_base,
-                    ring_size=ring_size, prof=prof)
-
 
 SPILL_PROF = Layout([
     ("k", 11), ("d", 8), ("p", 5), ("lead_len", 6), ("lead_pat", 32), ("pilot_pat", 16),
@@ -83,6 +61,14 @@ SPILL_PROF = Layout([
 SPILL_CFG = Layout([
     ("ring_base", 40), ("ring_size", 9), ("prof", NUM_PROFILES * 2 * SPILL_PROF.width),
 ])
+
+
+def ingress_cfg_word(enable=1, quiesce=0, ch_enable=(1 << NUM_CH) - 1, ch_profile=None):
+    """ingress_cfg_t word; ch_profile lists the profile select of every channel."""
+    select = 0
+    for ch, index in enumerate(ch_profile or []):
+        select |= (index & 7) << (3 * ch)
+    return INGRESS_CFG.pack(enable=enable, quiesce=quiesce, ch_enable=ch_enable, ch_profile=select)
 
 
 def spill_cfg_word(ring_base=0, ring_size=1, profiles=None):

@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from common import runner
-from tests.ingress.fol_types import CFG, COMMON, NUM_CH, REC, TOK, cfg_word
+from tests.ingress.fol_types import COMMON, NUM_CH, REC, TOK, ingress_cfg_word
 
 FIFO_DEPTH = 16
 SLOT = 20
@@ -146,7 +146,9 @@ class Bench:
         self.dut = dut
         self.fe_stages = fe_stages
         self.rng = random.Random(seed)
-        self.cfg = {"enable": 1, "quiesce": 0, "ch_enable": (1 << NUM_CH) - 1}
+        profiles = random.Random(seed + 1)
+        self.cfg = {"enable": 1, "quiesce": 0, "ch_enable": (1 << NUM_CH) - 1,
+                    "ch_profile": [profiles.randrange(8) for _ in range(NUM_CH)]}
         self.model = IngressModel()
         self.issued = deque([{"valid": 0}] * (fe_stages - 1))
         self.wb = {"valid": 0}
@@ -155,8 +157,9 @@ class Bench:
         self.slot_count = 0
 
     def drive_cfg(self):
-        self.dut.i_cfg.value = cfg_word(enable=self.cfg["enable"], quiesce=self.cfg["quiesce"],
-                                        ch_enable=self.cfg["ch_enable"])
+        self.dut.i_cfg.value = ingress_cfg_word(enable=self.cfg["enable"], quiesce=self.cfg["quiesce"],
+                                                ch_enable=self.cfg["ch_enable"],
+                                                ch_profile=self.cfg["ch_profile"])
 
     def drive_wb(self):
         tok = self.wb
@@ -252,6 +255,8 @@ class Bench:
             for name, value in got.items():
                 assert value == 0, f"cycle {cycle}: empty token field {name} = {value:#x}"
             return
+        # Every token carries its channel's profile select
+        want = dict(want, prof_sel=self.cfg["ch_profile"][want["ch"]])
         for name, value in got.items():
             expected = want.get(name, 0)
             assert value == (expected & ((1 << TOK.offsets[name][1]) - 1)), \
@@ -376,7 +381,8 @@ def test_ingress(fe_stages):
     root = runner.ROOT / "rtl"
     runner.run(
         toplevel="fol_ingress",
-        sources=[root / "fol_pkg.sv", root / "fol_ram_sp.sv", root / "fol_fifo.sv", root / "fol_ingress.sv"],
+        sources=[root / "fol_pkg.sv", root / "fol_ingress_pkg.sv", root / "fol_ram_sp.sv", root / "fol_fifo.sv",
+                 root / "fol_ingress.sv"],
         test_module="test_ingress",
         test_dir=Path(__file__).parent,
         build_name=f"ingress/fe{fe_stages}",

@@ -58,7 +58,7 @@ def test_default_tables():
 
 def test_token_pack_round_trip():
     rng = np.random.default_rng(3)
-    tok = frontend.Token(valid=1, ch=77, sample=(-2048, 2047), interp_cnt=2, interp_strobe=1,
+    tok = frontend.Token(valid=1, ch=77, prof_sel=6, sample=(-2048, 2047), interp_cnt=2, interp_strobe=1,
                          interp=[(-5, 9), (32767, -32768)], freq_est=-3, timing_est=12, sym_valid=1,
                          llr=-31, sym_idx=2351, sym_last=1, snr_est=65535, isi_w=4, llr_scale=200,
                          hold_in=1, hold_in_prof=5, hold_in_copy=1, rec=int(rng.integers(0, 1 << 62)) << 440)
