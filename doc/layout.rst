@@ -58,9 +58,10 @@ differences:
      - 0
      - the unit is flattened, because its area is not split further
    * - ``CORE_UTILIZATION``
-     - 40 %, 4 % for ``fol_out``
-     - every unit has close to 4,000 pins, because ``i_cfg`` carries the
-       whole register set, and the die edge must hold them
+     - 40 %
+     - the same for every unit, because each configuration port carries
+       only the unit's own fields and no unit needs a die larger than its
+       cells for its pins
    * - ``PLACE_DENSITY``
      - 0.60
      - the platform default
@@ -202,7 +203,9 @@ so it is several times what an idle machine needs.
    * - ``make pnr-gate`` on the routed netlist
      - 11 one-bit outputs known in every cycle after reset, pass
 
-The die of ``fol_out`` is set by its 3,957 pins, not by its cells. Its
+That run predates the per-unit configuration ports. Its die was set by the
+3,957 pins of the whole register set, not by its cells, and it has 418 pins
+now (see the synthesis document, section Configuration ports). Its
 tightest path is ``o_res_ready``, which depends on the ring state and
 on ``i_quiesce`` and the ring size in ``i_cfg`` through logic alone.
 
@@ -271,9 +274,9 @@ What the layout does not cover
 - The top level is not assembled from the unit layouts, so the clock skew
   between units and the wires between them are not timed. The port budget
   leaves them 40 % of the period (15 % across a unit's input-to-output path).
-- Every unit's ``i_cfg`` port carries the whole register set. Most of its
-  bits are unused in any one unit, but each is a pin, and the pins set the
-  die size of the small units.
+- No unit has been laid out with its own configuration port and the common
+  40 % core utilization. The ``fol_out`` result above is from the earlier
+  port, which carried the whole register set (3,957 pins), on a 4 % core.
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
   one-bit output in the eight cycles after reset. Multi-bit outputs are

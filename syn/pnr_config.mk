@@ -40,12 +40,5 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
 # Floorplan
-# Every unit carries the whole register set on i_cfg, close to 4,000 pins, so
-# the die is sized for the pins as much as for the cells. fol_out needs a
-# nearly empty core to get a long enough edge. fol_jobq (4,115 pins) and
-# fol_spill (5,299 pins) did not fit the edge of a 40 % core.
-FOL_UTILIZATION_fol_out = 4
-FOL_UTILIZATION_fol_jobq = 30
-FOL_UTILIZATION_fol_spill = 25
-export CORE_UTILIZATION ?= $(or $(FOL_UTILIZATION_$(FOL_UNIT)),40)
+export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

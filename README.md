@@ -244,9 +244,10 @@ meet the same budget when joined (`doc/layout.rst`).
   pipelined for the port budget (11.84 cycles per bit at K = 80 against
   11.81 before), and their floorplans show −2.7 ps and +92.3 ps with ideal
   clocks, but no unit of the five that the release needs has finished. Every
-  unit carries the whole register set on `i_cfg`, about 4,000 pins, which
-  sets the die size of the small units. The top level is not assembled from
-  the unit layouts, and `make pnr-gate` judges one-bit outputs only.
+  unit now takes only its own configuration fields and every layout uses
+  the same 40 % core, but no unit has been laid out since that change. The
+  top level is not assembled from the unit layouts, and `make pnr-gate`
+  judges one-bit outputs only.
 - The memory organization was reviewed after its RTL (rows M1 to M6). The
   macro mapping assumes that a macro holds its read data until its next
   read, through writes too, which the placeholder macros do not define (M3),
