@@ -124,6 +124,25 @@ response.
 A small arbiter merges the write bursts of fol_spill (ID 0) and fol_out (ID
 1), one whole burst at a time. Reads belong to fol_jobq alone.
 
+Configuration
+-------------
+
+fol_regs holds the register set (``cfg_t``). fol_top picks each unit's fields
+out of it into a packed struct of the unit's package (``ingress_cfg_t``,
+``acq_cfg_t``, ``sync_cfg_t``, ``fade_cfg_t``, ``mf_cfg_t``,
+``spill_cfg_t``, ``jobq_cfg_t``, ``siso_cfg_t`` and ``out_cfg_t``), which the
+unit takes on ``i_cfg``. A unit's port list therefore shows what it reads,
+and its pins stay few enough that its layout is sized by its cells. The
+front-end stages that index the profile copies get a table of only the
+profile fields they use (``acq_prof_t``, ``fade_prof_t``, ``mf_prof_t`` and
+``spill_prof_t``). fol_ilv takes no configuration, only the profile under
+check from fol_regs.
+
+The 128-entry channel profile select reaches fol_ingress only. fol_ingress
+looks the channel's select up when it issues a token and carries it in the
+token's ``prof_sel`` field, and fol_acq takes the candidate profile from
+there.
+
 SRAM budget
 -----------
 

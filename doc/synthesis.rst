@@ -682,6 +682,110 @@ fol_siso
    correction costs 1,627 cells (184.2 µm²), the difference between the
    default and the lean build.
 
+Configuration ports
+~~~~~~~~~~~~~~~~~~~
+
+Every unit takes on ``i_cfg`` a struct of only the configuration fields it
+reads, formed in fol_top from the register set (see the microarchitecture
+document, section Configuration). Before, every unit took the whole
+register set (``cfg_t``, 3,679 bits). The table gives the input and output
+bits of every unit elaborated as its own top, measured with ``make pins``
+(Yosys ``read_slang`` and ``stat`` of the input and output ports). The
+before column is the RTL just ahead of the change. Each slot-pipeline unit
+has 3 more output bits and fol_ingress, fol_acq, fol_sync, fol_fade, fol_mf
+and fol_spill 3 more token input bits, because the token now carries the
+channel's profile select (``prof_sel``). fol_regs still drives the whole
+register set, and fol_ilv takes no configuration, so neither changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12
+
+   * - Unit
+     - Inputs before
+     - Inputs after
+     - Outputs before
+     - Outputs after
+     - Total before
+     - Total after
+   * - fol_regs
+     - 119
+     - 119
+     - 3,975
+     - 3,975
+     - 4,094
+     - 4,094
+   * - fol_ingress
+     - 4,553
+     - 1,391
+     - 720
+     - 723
+     - 5,273
+     - 2,114
+   * - fol_acq
+     - 4,386
+     - 1,890
+     - 710
+     - 713
+     - 5,096
+     - 2,603
+   * - fol_sync
+     - 4,386
+     - 746
+     - 704
+     - 707
+     - 5,090
+     - 1,453
+   * - fol_fade
+     - 4,386
+     - 1,978
+     - 704
+     - 707
+     - 5,090
+     - 2,685
+   * - fol_mf
+     - 4,386
+     - 2,418
+     - 705
+     - 708
+     - 5,091
+     - 3,126
+   * - fol_spill
+     - 4,408
+     - 2,637
+     - 891
+     - 894
+     - 5,299
+     - 3,531
+   * - fol_jobq
+     - 3,828
+     - 198
+     - 287
+     - 287
+     - 4,115
+     - 485
+   * - fol_siso
+     - 3,799
+     - 152
+     - 72
+     - 72
+     - 3,871
+     - 224
+   * - fol_ilv
+     - 295
+     - 295
+     - 20
+     - 20
+     - 315
+     - 315
+   * - fol_out
+     - 3,802
+     - 263
+     - 155
+     - 155
+     - 3,957
+     - 418
+
 Next steps
 ~~~~~~~~~~
 
@@ -712,9 +816,9 @@ The savings are estimates from the unit breakdowns, not measurements.
        ``fakeram_32x46`` would take 4,416 macro bits that the budget does
        not have, so the saving is in the selects.
      - up to 150 µm² a consumer, about 500 µm² in all
-   * - fol_regs and fol_acq
+   * - fol_regs and fol_ingress
      - Read the channel profile select once per slot from a 128 × 3 RAM in
-       the slot pipeline, instead of a 128:1 select in fol_acq. The
+       the slot pipeline, instead of the 128:1 select in fol_ingress. The
        acquisition reference is read in parallel by the correlator and must
        stay in flops.
      - about 50 µm²

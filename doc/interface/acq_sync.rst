@@ -88,7 +88,9 @@ that amplitude.
 
 The profile used by fol_acq while it holds a candidate is the one that a
 detection would capture: index ``ch_profile[ch]`` and copy
-``prof_cur[ch_profile[ch]]``, read in every slot. The profile check must
+``prof_cur[ch_profile[ch]]``, read in every slot. fol_ingress reads
+``ch_profile[ch]`` when it issues the token and passes it in ``prof_sel``,
+so fol_acq sees the select of the cycle before its slot starts. The profile check must
 refuse ``LEAD_LEN`` below 24, because the lead check needs the lead symbols
 that come before the last eight.
 

@@ -16,7 +16,8 @@ Ports
 ~~~~~
 
 Both units run on ``i_clk`` with the synchronous active-low ``i_rst_n`` and
-read the configuration on ``i_cfg``.
+read the configuration fields they use on ``i_cfg`` (``ingress_cfg_t`` and
+``spill_cfg_t``).
 
 .. list-table::
    :header-rows: 1
@@ -184,6 +185,9 @@ fol_ingress fills these fields of ``fe_tok_t`` and sets every other field to
    * - ``ch``
      - channel
      - channel
+   * - ``prof_sel``
+     - ``ch_profile[ch]`` at the slot edge
+     - ``ch_profile[ch]`` at the slot edge
    * - ``sample``
      - I and Q of the sample
      - 0

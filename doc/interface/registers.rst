@@ -413,8 +413,9 @@ does.
 ``CH_OVERFLOW`` bit i of word n is set when a sample of channel 32n+i is
 dropped at the intake.
 
-``CH_PROFILE`` selects the profile of each channel. fol_acq reads it when the
-channel detects a burst, so you can rewrite it at any time. The new value
+``CH_PROFILE`` selects the profile of each channel. fol_ingress reads it into
+every token and fol_acq uses it when the channel detects a burst, so you can
+rewrite it at any time. The new value
 applies from the channel's next detection.
 
 Profiles
