@@ -4,12 +4,12 @@ module fol_sync
   import fol_pkg::*;
   import fol_sync_pkg::*;
 (
-    input  logic    i_clk,
-    input  logic    i_rst_n,
+    input  logic      i_clk,
+    input  logic      i_rst_n,
     input  sync_cfg_t i_cfg,
-    input  logic    i_slot,
-    input  fe_tok_t i_tok,
-    output fe_tok_t o_tok
+    input  logic      i_slot,
+    input  fe_tok_t   i_tok,
+    output fe_tok_t   o_tok
 );
 
   localparam int CYC_W = SLOT_CNT_W;
