@@ -87,22 +87,22 @@ package fol_pkg;
     MODE_SEARCH = 2'd0,
     MODE_VERIFY = 2'd1,
     MODE_TRACK  = 2'd2,
-    MODE_GUARD  = 2'd3
+    MODE_LEAD   = 2'd3
   } ch_mode_e;
 
   typedef struct packed {
-    ch_mode_e          mode;
-    logic              hold;
-    logic [PROF_W-1:0] prof_idx;
-    logic              prof_copy;
-    logic [SEQ_W-1:0]  seq;
-    logic [SYM_W-1:0]  sym_cnt;
-    logic [11:0]       level;
-    logic [15:0]       noise;
-    logic signed [9:0] err_carrier;
-    logic signed [9:0] err_timing;
-    logic              err_valid;
-    logic [11:0]       spare;
+    ch_mode_e           mode;
+    logic               hold;
+    logic [PROF_W-1:0]  prof_idx;
+    logic               prof_copy;
+    logic [SEQ_W-1:0]   seq;
+    logic [SYM_W-1:0]   sym_cnt;
+    logic [11:0]        level;
+    logic [15:0]        noise;
+    logic signed [9:0]  err_carrier;
+    logic signed [9:0]  err_timing;
+    logic               err_valid;
+    logic signed [11:0] vfy;
   } ctx_common_t;
 
   // The search view belongs to fol_acq and the track view is split between
