@@ -26,7 +26,7 @@ module fol_mf
   localparam int ESCALE_W = EPROD_W + 12;
   localparam int SQ_W = 2 * MF_Y_W;
   localparam int STAT_W = MF_POW_W + 3;
-  localparam int VERIFY_W = 2 * MF_AMP_W + MF_VERIFY_SHIFT;
+  localparam int VFY_TERM_W = MF_Y_W + 11;
 
   typedef logic signed [MF_Z_W-1:0] z_t;
   typedef logic signed [MF_Y_W-1:0] y_t;
@@ -47,6 +47,7 @@ module fol_mf
   logic is_sym_r;
   logic is_out_r;
   logic is_err_r;
+  logic is_lead_r;
 
   // ---------------------------------------------------------------------------
   // Slot input
@@ -76,16 +77,22 @@ module fol_mf
   logic in_run;
   logic strobe0;
   logic strobe1;
+  logic lead_mode;
   logic [SYM_W-1:0] sym_in;
   logic signed [MF_AMP_W-1:0] amp_in;
 
   assign state_in = mf_state_t'(in_r.rec.view.track.mf);
   assign prof = i_cfg.prof[in_r.rec.common.prof_idx][in_r.rec.common.prof_copy];
   assign in_run = in_r.valid && !in_r.is_reset && in_r.interp_cnt != 2'd0 &&
-      (in_r.rec.common.mode == MODE_VERIFY || in_r.rec.common.mode == MODE_TRACK);
+      (in_r.rec.common.mode == MODE_LEAD || in_r.rec.common.mode == MODE_VERIFY ||
+       in_r.rec.common.mode == MODE_TRACK);
   assign strobe0 = in_r.interp_strobe[0] && in_r.interp_cnt != 2'd0;
   assign strobe1 = in_r.interp_strobe[1] && in_r.interp_cnt == 2'd2 && !strobe0;
-  assign sym_in = in_r.rec.common.sym_cnt;
+  assign lead_mode = in_r.rec.common.mode == MODE_LEAD;
+
+  // Burst strobe: the count in lead mode, restarted at LEAD_LEN - 13 after it
+  assign sym_in = lead_mode ? in_r.rec.common.sym_cnt :
+      in_r.rec.common.sym_cnt + SYM_W'(prof.lead_len) - SYM_W'(MF_LEAD_BACK - 1);
   assign amp_in = state_in.amp;
 
   // Quantize the interpolants into window entries
@@ -140,10 +147,10 @@ module fol_mf
   logic [POS_W-1:0] period;
   logic [4:0] lead_idx;
 
-  assign sym_out_idx = sym_in - SYM_W'(MF_FIRST_SYM);
-  assign rot = 2'(sym_in + SYM_W'(prof.lead_len) + SYM_W'(3));
+  assign sym_out_idx = sym_in - SYM_W'(prof.lead_len) - 1'b1;
+  assign rot = sym_in[1:0];
   assign period = POS_W'(prof.d) + POS_W'(prof.p);
-  assign lead_idx = 5'(SYM_W'(prof.lead_len) + sym_in - SYM_W'(MF_LEAD_BACK));
+  assign lead_idx = 5'(sym_in - 1'b1);
 
   logic run_r;
   logic strobe_r;
@@ -155,20 +162,28 @@ module fol_mf
   logic [7:0] prof_d_r;
   logic [PILOT_MAX-1:0] pilot_pat_r;
   logic [DATA_W-1:0] last_data_r;
-  logic [15:0] verify_thr_r;
+  logic [7:0] tau_r;
+  logic [5:0] lead_len_r;
   logic lead_bit_r;
+  logic lead_mode_r;
+  logic lead_last_r;
+  logic [SYM_W-1:0] cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (cyc_r == '0) begin
-      window_r     <= window;
-      hist_new_r   <= hist_new;
-      r1_r         <= r1;
-      rot_r        <= rot;
-      prof_d_r     <= prof.d;
-      pilot_pat_r  <= prof.pilot_pat;
-      last_data_r  <= DATA_W'(2) * (DATA_W'(prof.k) + DATA_W'(CRC_BITS + TAIL_BITS)) - 1'b1;
-      verify_thr_r <= prof.verify_thr;
-      lead_bit_r   <= prof.lead_pat[lead_idx];
+      window_r    <= window;
+      hist_new_r  <= hist_new;
+      r1_r        <= r1;
+      rot_r       <= rot;
+      prof_d_r    <= prof.d;
+      pilot_pat_r <= prof.pilot_pat;
+      last_data_r <= DATA_W'(2) * (DATA_W'(prof.k) + DATA_W'(CRC_BITS + TAIL_BITS)) - 1'b1;
+      tau_r       <= prof.verify_thr[15:8];
+      lead_len_r  <= prof.lead_len;
+      lead_bit_r  <= prof.lead_pat[lead_idx];
+      lead_mode_r <= lead_mode;
+      lead_last_r <= in_r.rec.common.sym_cnt == SYM_W'(prof.lead_len) - SYM_W'(MF_LEAD_BACK);
+      cnt_r       <= in_r.rec.common.sym_cnt;
     end
   end
 
@@ -317,7 +332,7 @@ module fol_mf
   logic known_neg;
 
   assign is_out = sym_r >= SYM_W'(MF_FIRST_OUT);
-  assign is_sym = sym_r >= SYM_W'(MF_FIRST_SYM);
+  assign is_sym = sym_r > SYM_W'(lead_len_r);
   assign is_lead = is_out && !is_sym;
   assign is_pilot = is_sym && pos_rem >= POS_W'(prof_d_r);
   assign pilot_idx = 4'(pos_rem - POS_W'(prof_d_r));
@@ -430,17 +445,55 @@ module fol_mf
     end
   end
 
+  // Lead term of the verification sum, (256 d y - tau (|y| + |Q|) + 1024) >> 11
+  logic signed [VFY_TERM_W-1:0] vfy_corr;
+  logic signed [VFY_TERM_W-1:0] vfy_mag;
+  logic signed [VFY_TERM_W-1:0] vfy_sum;
+  logic signed [  MF_VFY_W-1:0] vfy_term;
+
+  always_comb begin
+    vfy_corr = VFY_TERM_W'(y_r) <<< 8;
+    if (d_neg_r) begin
+      vfy_corr = -vfy_corr;
+    end
+    vfy_mag = VFY_TERM_W'(y_r < 0 ? -VFY_TERM_W'(y_r) : VFY_TERM_W'(y_r)) +
+        VFY_TERM_W'(q_r < 0 ? -VFY_TERM_W'(q_r) : VFY_TERM_W'(q_r));
+    vfy_sum = vfy_corr - $signed({{(VFY_TERM_W - 8) {1'b0}}, tau_r}) * vfy_mag +
+        VFY_TERM_W'(1 << 10);
+    vfy_term = MF_VFY_W'(vfy_sum >>> 11);
+  end
+
   logic signed [MF_AMP_W-1:0] amp_new_r;
   logic [MF_POW_W-1:0] pow_new_r;
   logic signed [EIN_W-1:0] ec_in_r;
   logic signed [EIN_W-1:0] et_in_r;
+  logic signed [MF_VFY_W-1:0] vfy_term_r;
 
   always_ff @(posedge i_clk) begin
     if (cyc_r == MF_CYC_STATS) begin
-      amp_new_r <= amp_new;
-      pow_new_r <= pow_new;
-      ec_in_r   <= ec_in;
-      et_in_r   <= et_in;
+      amp_new_r  <= amp_new;
+      pow_new_r  <= pow_new;
+      ec_in_r    <= ec_in;
+      et_in_r    <= et_in;
+      vfy_term_r <= vfy_term;
+    end
+  end
+
+  // Saturate the verification sum to its record field
+  logic signed [  MF_VFY_W:0] vfy_next;
+  logic signed [MF_VFY_W-1:0] vfy_new_r;
+
+  assign vfy_next = (MF_VFY_W + 1)'(in_r.rec.common.vfy) + (MF_VFY_W + 1)'(vfy_term_r);
+
+  always_ff @(posedge i_clk) begin
+    if (cyc_r == MF_CYC_INV) begin
+      if (vfy_next > (MF_VFY_W + 1)'((1 << (MF_VFY_W - 1)) - 1)) begin
+        vfy_new_r <= MF_VFY_W'((1 << (MF_VFY_W - 1)) - 1);
+      end else if (vfy_next < -(MF_VFY_W + 1)'(1 << (MF_VFY_W - 1))) begin
+        vfy_new_r <= MF_VFY_W'(-(1 << (MF_VFY_W - 1)));
+      end else begin
+        vfy_new_r <= MF_VFY_W'(vfy_next);
+      end
     end
   end
 
@@ -469,21 +522,13 @@ module fol_mf
       .o_isi_w    (isi_w)
   );
 
-  logic [VERIFY_W-1:0] verify_lhs;
-  logic [VERIFY_W-1:0] verify_rhs;
-
-  assign verify_lhs = VERIFY_W'(amp_new_r * amp_new_r) << MF_VERIFY_SHIFT;
-  assign verify_rhs = VERIFY_W'(verify_thr_r) * VERIFY_W'(pow_new_r);
-
   logic signed [EPROD_W-1:0] ec_prod_r;
   logic signed [EPROD_W-1:0] et_prod_r;
-  logic verify_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (cyc_r == MF_CYC_INV) begin
-      ec_prod_r   <= EPROD_W'(ec_in_r) * EPROD_W'({1'b0, inv});
-      et_prod_r   <= EPROD_W'(et_in_r) * EPROD_W'({1'b0, inv});
-      verify_ok_r <= amp_new_r > 0 && verify_lhs >= verify_rhs;
+      ec_prod_r <= EPROD_W'(ec_in_r) * EPROD_W'({1'b0, inv});
+      et_prod_r <= EPROD_W'(et_in_r) * EPROD_W'({1'b0, inv});
     end
   end
 
@@ -527,19 +572,22 @@ module fol_mf
   mf_state_t state_out;
   logic sym_out;
   logic verify_now;
+  logic verify_ok;
   logic verify_fail;
   logic burst_end;
 
   assign sym_out = strobe_r && is_sym_r;
-  assign verify_now = strobe_r && sym_r == SYM_W'(MF_VERIFY);
-  assign verify_fail = verify_now && !verify_ok_r;
+  assign verify_now = strobe_r && sym_r == SYM_W'(lead_len_r);
+  assign verify_ok = vfy_new_r > 0;
+  assign verify_fail = verify_now && !verify_ok;
   assign burst_end = sym_out && last_r;
 
   always_ff @(posedge i_clk) begin
     if (cyc_r == MF_CYC_CLASS) begin
-      is_sym_r <= is_sym;
-      is_out_r <= is_out;
-      is_err_r <= sym_r >= SYM_W'(MF_FIRST_ERR);
+      is_sym_r  <= is_sym;
+      is_out_r  <= is_out;
+      is_err_r  <= sym_r >= SYM_W'(MF_FIRST_ERR);
+      is_lead_r <= is_lead;
     end
   end
 
@@ -570,8 +618,18 @@ module fol_mf
       tok_out.rec.view.track.mf = state_out;
     end
 
+    // Leave lead mode after its last strobe and restart the count
     if (strobe_r) begin
-      tok_out.rec.common.sym_cnt = sym_r + 1'b1;
+      if (lead_mode_r && lead_last_r) begin
+        tok_out.rec.common.mode = MODE_VERIFY;
+        tok_out.rec.common.sym_cnt = '0;
+      end else begin
+        tok_out.rec.common.sym_cnt = cnt_r + 1'b1;
+      end
+    end
+
+    if (strobe_r && is_lead_r) begin
+      tok_out.rec.common.vfy = vfy_new_r;
     end
 
     if (strobe_r && is_err_r) begin
@@ -583,7 +641,7 @@ module fol_mf
     if (sym_out) begin
       tok_out.sym_valid = 1'b1;
       tok_out.llr = llr;
-      tok_out.sym_idx = sym_r - SYM_W'(MF_FIRST_SYM);
+      tok_out.sym_idx = sym_r - SYM_W'(lead_len_r) - 1'b1;
       tok_out.sym_last = last_r;
       tok_out.snr_est = snr;
       tok_out.isi_w = isi_w;
@@ -591,9 +649,9 @@ module fol_mf
     end
 
     if (verify_now) begin
-      tok_out.verify_pass = verify_ok_r;
-      tok_out.verify_fail = !verify_ok_r;
-      if (verify_ok_r) begin
+      tok_out.verify_pass = verify_ok;
+      tok_out.verify_fail = !verify_ok;
+      if (verify_ok) begin
         tok_out.rec.common.mode = MODE_TRACK;
       end
     end

@@ -57,10 +57,8 @@ package fol_mf_pkg;
   // Strobe schedule after detection
   localparam int MF_FIRST_OUT = 6;
   localparam int MF_FIRST_ERR = 8;
-  localparam int MF_VERIFY = 13;
-  localparam int MF_FIRST_SYM = 14;
   localparam int MF_LEAD_BACK = 14;
-  localparam int MF_VERIFY_SHIFT = 12;
+  localparam int MF_VFY_W = 12;
 
   typedef struct packed {
     logic signed [MF_W_W-1:0] re;

@@ -84,7 +84,8 @@ module fol_sync
   sync_state_t state_in;
 
   assign in_run = in_r.valid && !in_r.is_reset &&
-      (in_r.rec.common.mode == MODE_VERIFY || in_r.rec.common.mode == MODE_TRACK);
+      (in_r.rec.common.mode == MODE_LEAD || in_r.rec.common.mode == MODE_VERIFY ||
+       in_r.rec.common.mode == MODE_TRACK);
   assign state_in = sync_state_t'(in_r.rec.view.track.sync);
 
   always_ff @(posedge i_clk) begin
