@@ -18,87 +18,66 @@ module fol_acq
 );
 
   localparam int CYC_W = SLOT_CNT_W;
-  localparam int NX_W = 16 + ACQ_NOISE_FRAC_W;
-  localparam int LX_W = 12 + ACQ_LEVEL_FRAC_W;
-  localparam int THR_W = 16 + NX_W;
-  localparam int ENERGY_W = 24;
-  localparam int DIV_W = 18;
-  localparam int DELTA_W = 6;
+  localparam int LX_W = ACQ_LEVEL_W + ACQ_LEVEL_FRAC_W;
+  localparam int SQ_W = 2 * ACQ_LEVEL_W;
   localparam int LANE_W = 8;
-  localparam int LEAD_AGE_W = 6;
-  localparam int PAT_W = LEAD_MAX + 1;
+  localparam int POP_W = 8;
+  localparam int CONST_W = 9;
+  localparam int WIDE_W = ACQ_BANK_W + 2;
+  localparam int POWER_W = 2 * ACQ_VQ_W;
+  localparam int THR_W = ACQ_METRIC_W + ACQ_THR_SHIFT;
+  localparam int XD_W = ACQ_X_W + SQ_W;
+  localparam int STRONG_W = XD_W + 4;
+  localparam int ML_W = ACQ_METRIC_W + SQ_W + ACQ_STRONG_SHIFT;
+  localparam int STEP_W = 8;
 
   // Slot schedule
+  localparam logic [CYC_W-1:0] CYC_SQUARES = CYC_W'(1);
   localparam logic [CYC_W-1:0] CYC_CORR_FIRST = CYC_W'(1);
   localparam logic [CYC_W-1:0] CYC_CORR_LAST = CYC_W'(8);
-  localparam logic [CYC_W-1:0] CYC_ENERGY_FIRST = CYC_W'(3);
-  localparam logic [CYC_W-1:0] CYC_ENERGY_LAST = CYC_W'(9);
-  localparam logic [CYC_W-1:0] CYC_MAGNITUDE = CYC_W'(10);
-  localparam logic [CYC_W-1:0] CYC_THRESHOLD = CYC_W'(11);
-  localparam logic [CYC_W-1:0] CYC_CAPTURE = CYC_W'(12);
-  localparam logic [CYC_W-1:0] CYC_FREQ = CYC_W'(15);
+  localparam logic [CYC_W-1:0] CYC_STRONG_DIFF = CYC_W'(2);
+  localparam logic [CYC_W-1:0] CYC_COMMIT_FREQ = CYC_W'(7);
+  localparam logic [CYC_W-1:0] CYC_COMMIT_CARRY = CYC_W'(8);
+  localparam logic [CYC_W-1:0] CYC_SUMS = CYC_W'(9);
+  localparam logic [CYC_W-1:0] CYC_BANK_FIRST = CYC_W'(10);
+  localparam logic [CYC_W-1:0] CYC_BANK_LAST = CYC_W'(13);
+  localparam logic [CYC_W-1:0] CYC_POWER_FIRST = CYC_W'(11);
+  localparam logic [CYC_W-1:0] CYC_POWER_LAST = CYC_W'(14);
+  localparam logic [CYC_W-1:0] CYC_XD_LOW = CYC_W'(10);
+  localparam logic [CYC_W-1:0] CYC_XD_HIGH = CYC_W'(11);
+  localparam logic [CYC_W-1:0] CYC_XD_SUM = CYC_W'(12);
+  localparam logic [CYC_W-1:0] CYC_XD_SCALE = CYC_W'(13);
+  localparam logic [CYC_W-1:0] CYC_BEST = CYC_W'(15);
   localparam logic [CYC_W-1:0] CYC_PHASE = CYC_W'(16);
+  localparam logic [CYC_W-1:0] CYC_TEST = CYC_W'(16);
+  localparam logic [CYC_W-1:0] CYC_CROSS = CYC_W'(17);
   localparam logic [CYC_W-1:0] CYC_OUT = CYC_W'(17);
+  localparam logic [CYC_W-1:0] CYC_CAPTURE = CYC_W'(18);
   localparam logic [CYC_W-1:0] CYC_LAST = CYC_W'(SLOT_CYCLES - 1);
-  localparam int DIV_STEPS = 5;
 
   typedef logic signed [ACQ_CORR_W-1:0] corr_t;
+  typedef logic signed [ACQ_SUM_W-1:0] sum_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic [SQ_W-1:0] square_t;
 
   // Slot input and cycle counter
   fe_tok_t in_r;
   logic [CYC_W-1:0] cyc_r;
 
-  // Stage 1: quantized sample, history and candidate bookkeeping
-  logic run_r;
-  logic search_r;
-  logic warm_r;
-  logic [3:0] warm_shift_r;
-  logic noise_run_r;
-  logic cand_live_r;
-  logic commit_r;
-  acq_view_t view_r;
-  logic [LX_W-1:0] lx_new_r;
-  logic [NX_W-1:0] nx_r;
-  logic [THR_W-1:0] thr_r;
-  logic [ACQ_AGE_W-1:0] age_r;
-  logic signed [ACQ_LEAD_CORR_W-1:0] lead_corr_r;
-  logic [ACQ_LEAD_ENERGY_W-1:0] lead_energy_r;
-  logic [5:0] commit_age_r;
-  logic [PROF_W-1:0] prof_idx_r;
-  logic prof_copy_r;
-
-  // Correlation and metric
-  corr_t acc_re_r;
-  corr_t acc_im_r;
-  corr_t [ACQ_SEGS-1:0] seg_re_r;
-  corr_t [ACQ_SEGS-1:0] seg_im_r;
-  logic [ENERGY_W-1:0] energy_r;
-  logic signed [ENERGY_W-1:0] diff_re_r;
-  logic signed [ENERGY_W-1:0] diff_im_r;
-  logic [ACQ_METRIC_W-1:0] metric_r;
-  logic cross_r;
-
-  // Search result
-  acq_view_t view_out_r;
-  logic [15:0] noise_out_r;
-
-  // Detection: angles, timing fraction and sync state
-  logic div_busy_r;
-  logic [2:0] div_step_r;
-  logic [DIV_W-1:0] div_rem_r;
-  logic [DIV_W-1:0] div_den_r;
-  logic [DELTA_W-2:0] div_quot_r;
-  logic div_neg_r;
-  logic div_clip_r;
-  logic signed [NCO_FREQ_W-1:0] freq_r;
-  logic signed [NCO_FREQ_W+7:0] advance_r;
-  logic signed [ANGLE_W-1:0] angle_s_r;
-  logic [NCO_PHASE_W-1:0] phase_r;
-
-  logic detect_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_r  <= '0;
+      cyc_r <= CYC_LAST;
+    end else if (i_slot) begin
+      in_r  <= i_tok;
+      cyc_r <= '0;
+    end else if (cyc_r != CYC_LAST) begin
+      cyc_r <= cyc_r + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Stage 0: decode the record, quantize the sample
+  // Cycle 0: decode the record, quantize the sample, age the candidate
   // ---------------------------------------------------------------------------
 
   logic in_run;
@@ -106,38 +85,17 @@ module fol_acq
   acq_code_t code_new;
   logic [10:0] mag_re;
   logic [10:0] mag_im;
-  logic [11:0] level_in;
-  logic [11:0] mag_mean;
+  logic [ACQ_LEVEL_W-1:0] level_in;
+  logic [ACQ_LEVEL_W-1:0] mag_mean;
   logic [LX_W-1:0] lx_in;
   logic [LX_W-1:0] lx_new;
   logic [ACQ_FILL_W-1:0] fill_new;
   logic full_new;
-  logic search_new;
-  logic [ACQ_FILL_W-1:0] warm_count;
-  logic [3:0] warm_log;
-  logic [ACQ_LOUD_W-1:0] loud;
-  logic signed [ACQ_LEAD_ENERGY_W+3:0] lead_corr_wide;
-  logic signed [ACQ_LEAD_ENERGY_W+3:0] lead_score;
+  logic warm_new;
   logic [ACQ_AGE_W-1:0] age_new;
-  logic lead_term;
-  logic [LEAD_AGE_W-1:0] lead_index;
-  logic [PAT_W-1:0] pattern;
-  logic lead_same;
-  logic signed [4:0] n_re;
-  logic signed [4:0] n_im;
-  logic signed [4:0] o_re;
-  logic signed [4:0] o_im;
-  logic signed [ACQ_LEAD_CORR_W-1:0] lead_prod;
-  logic signed [ACQ_LEAD_CORR_W-1:0] lead_corr_new;
-  logic [ACQ_LEAD_ENERGY_W-1:0] lead_energy_new;
-  logic signed [5:0] lead_square;
+  logic commit;
   logic [PROF_W-1:0] prof_sel;
   logic prof_copy_sel;
-  logic [5:0] lead_len_sel;
-  logic [5:0] lead_clamped;
-  logic [5:0] commit_age;
-  logic decide;
-  logic pass;
 
   // Return the magnitude of a 12-bit sample, clamped to 2047
   function automatic logic [10:0] sample_mag(input logic signed [SAMPLE_W-1:0] x);
@@ -153,16 +111,15 @@ module fol_acq
   endfunction
 
   // Return the value of a 2-bit code
-  function automatic logic signed [4:0] code_value(input logic sign, input logic big);
-    logic signed [4:0] value;
-    value = big ? 5'sd3 : 5'sd1;
+  function automatic logic signed [LANE_W-1:0] code_value(input logic sign, input logic big);
+    logic signed [LANE_W-1:0] value;
+    value = big ? LANE_W'(3) : LANE_W'(1);
     return sign ? -value : value;
   endfunction
 
   assign in_run = in_r.valid && !in_r.is_reset && (in_r.rec.common.mode == MODE_SEARCH);
 
-  // Start from a clean view when the track marker is still set. The noise
-  // estimate then comes from an earlier search, so the clean view is warm.
+  // Start from a clean, warm view while the track marker is still set
   always_comb begin
     view_in = acq_view_t'(in_r.rec.view.search.acq);
     if (in_r.rec.view.search.acq[VIEW_W-1]) begin
@@ -191,118 +148,137 @@ module fol_acq
   assign fill_new = (view_in.fill >= ACQ_FILL_W'(ACQ_FILL_MAX)) ? ACQ_FILL_W'(ACQ_FILL_MAX)
                   : view_in.fill + 1'b1;
   assign full_new = fill_new >= ACQ_FILL_W'(ACQ_HIST);
-  assign search_new = full_new || (view_in.warm && (fill_new >= ACQ_FILL_W'(ACQ_PART_MIN)));
+  assign warm_new = view_in.warm || (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX));
 
-  // Average the first metrics after a reset as a running mean
-  assign warm_count = fill_new - ACQ_FILL_W'(ACQ_HIST - 1);
-  always_comb begin
-    warm_log = '0;
-    for (int b = 1; b < ACQ_FILL_W; b++) begin
-      if (warm_count[b]) begin
-        warm_log = 4'(b);
-      end
-    end
-  end
+  // Commit a candidate that has stayed the largest for the hold
+  assign age_new = view_in.cand_age + 1'b1;
+  assign commit = in_run && full_new && view_in.cand_valid && (age_new == ACQ_AGE_W'(ACQ_HOLD));
 
-  // Count the loud history entries
-  always_comb begin
-    loud = '0;
-    for (int j = 0; j < ACQ_HIST; j++) begin
-      loud = loud + ACQ_LOUD_W'(view_in.hist[j].i_big | view_in.hist[j].q_big);
-    end
-  end
-
-  // Select the profile a detection would capture
+  // Profile a detection captures
   assign prof_sel = in_r.prof_sel;
   assign prof_copy_sel = i_cfg.prof_cur[prof_sel];
-  assign lead_len_sel = i_cfg.prof[prof_sel][prof_copy_sel].lead_len;
-  assign lead_clamped = (lead_len_sel < 6'(ACQ_LEAD_MIN)) ? 6'(ACQ_LEAD_MIN)
-                      : (lead_len_sel > 6'(ACQ_LEAD_TOP)) ? 6'(ACQ_LEAD_TOP) : lead_len_sel;
-  assign commit_age = (lead_clamped - 6'(ACQ_LEAD_TAIL)) << 1;
 
-  // Check one lead symbol differentially
-  assign age_new = view_in.cand_age + 1'b1;
-  assign lead_term = view_in.cand_valid && age_new[0] && (age_new >= ACQ_AGE_W'(ACQ_FIRST_LEAD_AGE));
-  assign lead_index = LEAD_AGE_W'(age_new - ACQ_AGE_W'(ACQ_FIRST_LEAD_AGE)) >> 1;
-  assign pattern = {i_cfg.prof[prof_sel][prof_copy_sel].lead_pat, i_cfg.preamble[PREAMBLE_LEN-1]};
-  assign lead_same = pattern[lead_index] == pattern[lead_index+1];
-  assign n_re = code_value(code_new.i_sign, code_new.i_big);
-  assign n_im = code_value(code_new.q_sign, code_new.q_big);
-  assign o_re = code_value(view_in.hist[1].i_sign, view_in.hist[1].i_big);
-  assign o_im = code_value(view_in.hist[1].q_sign, view_in.hist[1].q_big);
-  assign lead_prod = ACQ_LEAD_CORR_W'(n_im) * ACQ_LEAD_CORR_W'(o_re)
-                   - ACQ_LEAD_CORR_W'(n_re) * ACQ_LEAD_CORR_W'(o_im);
-  assign lead_square = 6'(n_re) * 6'(n_re) + 6'(n_im) * 6'(n_im);
-  assign lead_corr_new = !lead_term ? view_in.lead_corr
-                       : lead_same ? view_in.lead_corr + lead_prod : view_in.lead_corr - lead_prod;
-  assign lead_energy_new = !lead_term ? view_in.lead_energy
-                         : view_in.lead_energy + ACQ_LEAD_ENERGY_W'(lead_square);
+  logic run_r;
+  logic full_r;
+  logic first_r;
+  logic warm_r;
+  logic floor_run_r;
+  logic held_r;
+  logic commit_r;
+  logic [3:0] floor_shift_r;
+  acq_view_t view_r;
+  logic [LX_W-1:0] lx_new_r;
+  logic [ACQ_NOISE_W-1:0] noise_in_r;
+  logic [ACQ_AGE_W-1:0] age_r;
+  logic [PROF_W-1:0] prof_idx_r;
+  logic prof_copy_r;
 
-  // Decide a candidate that has reached the commit age
-  assign decide = in_run && search_new && view_in.cand_valid && (age_new >= commit_age);
+  // Average the first floor levels after a reset as a running mean
+  logic [3:0] fill_log;
 
-  // Require a positive lead sum in a strong signal
-  assign lead_corr_wide = (ACQ_LEAD_ENERGY_W + 4)'(lead_corr_new);
-  assign lead_score = (lead_corr_wide <<< 2) + (lead_corr_wide <<< 1) + $signed(
-      (ACQ_LEAD_ENERGY_W + 4)'(lead_energy_new)
-  );
-  assign pass = (loud >= ACQ_LOUD_W'(ACQ_LOUD_MIN)) ? !lead_corr_new[ACQ_LEAD_CORR_W-1] : lead_score >= 0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_r  <= '0;
-      cyc_r <= CYC_LAST;
-    end else if (i_slot) begin
-      in_r  <= i_tok;
-      cyc_r <= '0;
-    end else if (cyc_r != CYC_LAST) begin
-      cyc_r <= cyc_r + 1'b1;
+  always_comb begin
+    fill_log = '0;
+    for (int b = 1; b < ACQ_FILL_W; b++) begin
+      if (fill_new[b]) begin
+        fill_log = 4'(b);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r <= 1'b0;
-      search_r <= 1'b0;
+      full_r <= 1'b0;
+      first_r <= 1'b0;
       warm_r <= 1'b0;
-      warm_shift_r <= '0;
-      noise_run_r <= 1'b0;
-      cand_live_r <= 1'b0;
+      floor_run_r <= 1'b0;
+      held_r <= 1'b0;
       commit_r <= 1'b0;
+      floor_shift_r <= '0;
       view_r <= '0;
       lx_new_r <= '0;
-      nx_r <= '0;
+      noise_in_r <= '0;
       age_r <= '0;
-      lead_corr_r <= '0;
-      lead_energy_r <= '0;
-      commit_age_r <= '0;
       prof_idx_r <= '0;
       prof_copy_r <= 1'b0;
     end else if (cyc_r == '0) begin
       run_r <= in_run;
-      search_r <= search_new;
-      warm_r <= view_in.warm || (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX));
-      warm_shift_r <= (i_cfg.noise_shift > warm_log) ? warm_log : i_cfg.noise_shift;
-      noise_run_r <= full_new && !view_in.cand_valid
-                  && (!view_in.warm || (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX)));
-      cand_live_r <= view_in.cand_valid && !decide;
-      commit_r <= decide && pass;
+      full_r <= full_new;
+      first_r <= fill_new >= ACQ_FILL_W'(ACQ_FILL_FIRST);
+      warm_r <= warm_new;
+      floor_run_r <= !view_in.cand_valid && (!view_in.warm ||
+                                             (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX)));
+      held_r <= view_in.cand_valid;
+      commit_r <= commit;
+      floor_shift_r <= (warm_new || i_cfg.noise_shift < fill_log) ? i_cfg.noise_shift : fill_log;
       view_r <= view_in;
       view_r.hist <= {view_in.hist[ACQ_HIST-2:0], code_new};
       view_r.fill <= fill_new;
       lx_new_r <= lx_new;
-      nx_r <= {in_r.rec.common.noise, view_in.noise_frac};
+      noise_in_r <= in_r.rec.common.noise;
       age_r <= age_new;
-      lead_corr_r <= lead_corr_new;
-      lead_energy_r <= lead_energy_new;
-      commit_age_r <= commit_age;
       prof_idx_r <= prof_sel;
       prof_copy_r <= prof_copy_sel;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Correlation: eight reference samples per cycle, two cycles per segment
+  // Cycles 1 and 2: history energy, level and floor squares, floor level
+  // ---------------------------------------------------------------------------
+
+  logic [ACQ_LEVEL_W-1:0] level_new;
+  logic [ACQ_LEVEL_W-1:0] floor_level;
+  logic [POP_W-1:0] big_count;
+  logic [POP_W-1:0] big_count_r;
+  square_t level_sq_r;
+  square_t floor_sq_r;
+  square_t strong_diff_r;
+  logic signed [ACQ_NOISE_W+1:0] floor_delta;
+  logic [ACQ_NOISE_W-1:0] noise_new_r;
+
+  assign level_new   = lx_new_r[LX_W-1:ACQ_LEVEL_FRAC_W];
+  assign floor_level = noise_in_r[ACQ_NOISE_W-1:ACQ_NOISE_FRAC_W];
+
+  // Count the magnitude bits of the history
+  always_comb begin
+    big_count = '0;
+    for (int j = 0; j < ACQ_HIST; j++) begin
+      big_count = big_count + POP_W'(view_r.hist[j].i_big) + POP_W'(view_r.hist[j].q_big);
+    end
+  end
+
+  // Follow the level with the floor while no candidate is held
+  assign floor_delta = $signed(
+      {2'b00, level_new, {ACQ_NOISE_FRAC_W{1'b0}}}
+  ) - $signed(
+      {2'b00, noise_in_r}
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      big_count_r   <= '0;
+      level_sq_r    <= '0;
+      floor_sq_r    <= '0;
+      strong_diff_r <= '0;
+      noise_new_r   <= '0;
+    end else begin
+      if (cyc_r == CYC_SQUARES) begin
+        big_count_r <= big_count;
+        level_sq_r <= square_t'(level_new) * square_t'(level_new);
+        floor_sq_r <= square_t'(floor_level) * square_t'(floor_level);
+        noise_new_r <= floor_run_r ? ACQ_NOISE_W'($signed(
+            {2'b00, noise_in_r}
+        ) + (floor_delta >>> floor_shift_r)) : noise_in_r;
+      end
+      if (cyc_r == CYC_STRONG_DIFF) begin
+        strong_diff_r <= (level_sq_r > floor_sq_r) ? level_sq_r - floor_sq_r : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycles 1 to 8: segment correlation and reference energy, eight reference
+  // samples per cycle, two cycles per segment
   // ---------------------------------------------------------------------------
 
   logic [2:0] corr_step;
@@ -310,6 +286,7 @@ module fol_acq
   logic corr_second;
   corr_t lane_re;
   corr_t lane_im;
+  logic [ACQ_REF_ENERGY_W-1:0] lane_energy;
 
   assign corr_step = 3'(cyc_r - CYC_CORR_FIRST);
   assign corr_seg = corr_step[2:1];
@@ -324,21 +301,25 @@ module fol_acq
     acq_code_t code;
     lane_re = '0;
     lane_im = '0;
+    lane_energy = '0;
     for (int lane = 0; lane < ACQ_LANES; lane++) begin
       k = 8 * int'(corr_step) + lane;
       code = view_r.hist[ACQ_HIST-1-k];
       r_re = LANE_W'($signed(i_cfg.acq_ref[k][0]));
       r_im = LANE_W'($signed(i_cfg.acq_ref[k][1]));
-      q_re = LANE_W'(code_value(code.i_sign, code.i_big));
-      q_im = LANE_W'(code_value(code.q_sign, code.q_big));
-      if (ACQ_FILL_W'(ACQ_HIST - 1 - k) >= view_r.fill) begin
-        q_re = '0;
-        q_im = '0;
-      end
+      q_re = code_value(code.i_sign, code.i_big);
+      q_im = code_value(code.q_sign, code.q_big);
       lane_re = lane_re + ACQ_CORR_W'(r_re * q_re + r_im * q_im);
       lane_im = lane_im + ACQ_CORR_W'(r_re * q_im - r_im * q_re);
+      lane_energy = lane_energy + ACQ_REF_ENERGY_W'(r_re * r_re + r_im * r_im);
     end
   end
+
+  corr_t acc_re_r;
+  corr_t acc_im_r;
+  corr_t [ACQ_SEGS-1:0] seg_re_r;
+  corr_t [ACQ_SEGS-1:0] seg_im_r;
+  logic [ACQ_REF_ENERGY_W-1:0] ref_energy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -346,7 +327,13 @@ module fol_acq
       acc_im_r <= '0;
       seg_re_r <= '0;
       seg_im_r <= '0;
-    end else if (cyc_r >= CYC_CORR_FIRST && cyc_r <= CYC_CORR_LAST) begin
+      ref_energy_r <= '0;
+    end else if (cyc_r == CYC_CORR_FIRST) begin
+      acc_re_r <= lane_re;
+      acc_im_r <= lane_im;
+      ref_energy_r <= lane_energy;
+    end else if (cyc_r > CYC_CORR_FIRST && cyc_r <= CYC_CORR_LAST) begin
+      ref_energy_r <= ref_energy_r + lane_energy;
       if (!corr_second) begin
         acc_re_r <= lane_re;
         acc_im_r <= lane_im;
@@ -358,177 +345,336 @@ module fol_acq
   end
 
   // ---------------------------------------------------------------------------
-  // Energy and differential sums, one segment every other cycle
+  // Cycle 9: segment sums and differences, X = R E_q
   // ---------------------------------------------------------------------------
 
-  logic [2:0] energy_step;
-  logic [1:0] energy_seg;
-  logic energy_active;
-  corr_t cur_re;
-  corr_t cur_im;
-  corr_t prv_re;
-  corr_t prv_im;
-  logic signed [2*ACQ_CORR_W-1:0] sq_re;
-  logic signed [2*ACQ_CORR_W-1:0] sq_im;
-  logic signed [2*ACQ_CORR_W:0] cross_re;
-  logic signed [2*ACQ_CORR_W:0] cross_im;
+  sum_t a_re_r;
+  sum_t a_im_r;
+  sum_t b_re_r;
+  sum_t b_im_r;
+  sum_t e_re_r;
+  sum_t e_im_r;
+  sum_t g_re_r;
+  sum_t g_im_r;
+  logic [ACQ_X_W-1:0] x_r;
+  logic [ACQ_HIST_ENERGY_W-1:0] hist_energy;
 
-  assign energy_step = 3'(cyc_r - CYC_ENERGY_FIRST);
-  assign energy_seg = energy_step[2:1];
-  assign energy_active = (cyc_r >= CYC_ENERGY_FIRST) && (cyc_r <= CYC_ENERGY_LAST) && !energy_step[0];
-  assign cur_re = seg_re_r[energy_seg];
-  assign cur_im = seg_im_r[energy_seg];
-  assign prv_re = seg_re_r[energy_seg-1'b1];
-  assign prv_im = seg_im_r[energy_seg-1'b1];
-  assign sq_re = (2 * ACQ_CORR_W)'(cur_re) * (2 * ACQ_CORR_W)'(cur_re);
-  assign sq_im = (2 * ACQ_CORR_W)'(cur_im) * (2 * ACQ_CORR_W)'(cur_im);
-  assign cross_re = (2 * ACQ_CORR_W + 1)'(cur_re) * (2 * ACQ_CORR_W + 1)'(prv_re)
-                  + (2 * ACQ_CORR_W + 1)'(cur_im) * (2 * ACQ_CORR_W + 1)'(prv_im);
-  assign cross_im = (2 * ACQ_CORR_W + 1)'(cur_im) * (2 * ACQ_CORR_W + 1)'(prv_re)
-                  - (2 * ACQ_CORR_W + 1)'(cur_re) * (2 * ACQ_CORR_W + 1)'(prv_im);
+  // E_q is 2 per entry plus 8 per magnitude bit
+  assign hist_energy = ACQ_HIST_ENERGY_W'(2 * ACQ_HIST) + (ACQ_HIST_ENERGY_W'(big_count_r) << 3);
+
+  always_ff @(posedge i_clk) begin
+    if (cyc_r == CYC_SUMS) begin
+      a_re_r <= ACQ_SUM_W'(seg_re_r[0]) + ACQ_SUM_W'(seg_re_r[3]);
+      a_im_r <= ACQ_SUM_W'(seg_im_r[0]) + ACQ_SUM_W'(seg_im_r[3]);
+      b_re_r <= ACQ_SUM_W'(seg_re_r[0]) - ACQ_SUM_W'(seg_re_r[3]);
+      b_im_r <= ACQ_SUM_W'(seg_im_r[0]) - ACQ_SUM_W'(seg_im_r[3]);
+      e_re_r <= ACQ_SUM_W'(seg_re_r[1]) + ACQ_SUM_W'(seg_re_r[2]);
+      e_im_r <= ACQ_SUM_W'(seg_im_r[1]) + ACQ_SUM_W'(seg_im_r[2]);
+      g_re_r <= ACQ_SUM_W'(seg_re_r[1]) - ACQ_SUM_W'(seg_re_r[2]);
+      g_im_r <= ACQ_SUM_W'(seg_im_r[1]) - ACQ_SUM_W'(seg_im_r[2]);
+      x_r <= ACQ_X_W'(ref_energy_r) * ACQ_X_W'(hist_energy);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycles 10 to 14: hypothesis bank, one pair +h and -h per cycle, their
+  // powers a cycle later
+  // ---------------------------------------------------------------------------
+
+  // Return round(128 cos) and round(128 sin) of 2 pi 3a/128 for the turns in use
+  function automatic logic signed [CONST_W-1:0] turn_cos(input int a);
+    case (a)
+      1: return CONST_W'(127);
+      2: return CONST_W'(122);
+      3: return CONST_W'(116);
+      4: return CONST_W'(106);
+      6: return CONST_W'(81);
+      9: return CONST_W'(31);
+      12: return CONST_W'(-25);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic signed [CONST_W-1:0] turn_sin(input int a);
+    case (a)
+      1: return CONST_W'(19);
+      2: return CONST_W'(37);
+      3: return CONST_W'(55);
+      4: return CONST_W'(71);
+      6: return CONST_W'(99);
+      9: return CONST_W'(124);
+      12: return CONST_W'(126);
+      default: return '0;
+    endcase
+  endfunction
+
+  logic [2:0] bank_step;
+  logic signed [CONST_W-1:0] c1;
+  logic signed [CONST_W-1:0] s1;
+  logic signed [CONST_W-1:0] c3;
+  logic signed [CONST_W-1:0] s3;
+  wide_t common_re;
+  wide_t common_im;
+  wide_t turn_re;
+  wide_t turn_im;
+  wide_t zero_re;
+  wide_t zero_im;
+
+  assign bank_step = 3'(cyc_r - CYC_BANK_FIRST + 1'b1);
+
+  always_comb begin
+    c1 = turn_cos(int'(bank_step));
+    s1 = turn_sin(int'(bank_step));
+    c3 = turn_cos(3 * int'(bank_step));
+    s3 = turn_sin(3 * int'(bank_step));
+  end
+
+  assign common_re = wide_t'(c3) * wide_t'(a_re_r) + wide_t'(c1) * wide_t'(e_re_r);
+  assign common_im = wide_t'(c3) * wide_t'(a_im_r) + wide_t'(c1) * wide_t'(e_im_r);
+  assign turn_re   = wide_t'(s3) * wide_t'(b_im_r) + wide_t'(s1) * wide_t'(g_im_r);
+  assign turn_im   = wide_t'(s3) * wide_t'(b_re_r) + wide_t'(s1) * wide_t'(g_re_r);
+  assign zero_re   = (wide_t'(a_re_r) + wide_t'(e_re_r)) <<< ACQ_BANK_SHIFT;
+  assign zero_im   = (wide_t'(a_im_r) + wide_t'(e_im_r)) <<< ACQ_BANK_SHIFT;
+
+  // The parts of Vq fit in 14 bits, so the top bits of V are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic acq_vq_t bank_round(input wide_t value);
+    return value[ACQ_BANK_SHIFT+:ACQ_VQ_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  acq_vq_t pos_re_r;
+  acq_vq_t pos_im_r;
+  acq_vq_t neg_re_r;
+  acq_vq_t neg_im_r;
+  acq_vq_t zero_re_r;
+  acq_vq_t zero_im_r;
+  logic [2:0] pair_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      energy_r  <= '0;
-      diff_re_r <= '0;
-      diff_im_r <= '0;
-    end else if (cyc_r == '0) begin
-      energy_r  <= '0;
-      diff_re_r <= '0;
-      diff_im_r <= '0;
-    end else if (energy_active) begin
-      energy_r <= energy_r + ENERGY_W'(sq_re) + ENERGY_W'(sq_im);
-      if (energy_seg != '0) begin
-        diff_re_r <= diff_re_r + ENERGY_W'(cross_re);
-        diff_im_r <= diff_im_r + ENERGY_W'(cross_im);
+      pair_r <= '0;
+    end else if (cyc_r >= CYC_BANK_FIRST && cyc_r <= CYC_BANK_LAST) begin
+      pair_r <= bank_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cyc_r >= CYC_BANK_FIRST && cyc_r <= CYC_BANK_LAST) begin
+      pos_re_r <= bank_round(common_re - turn_re);
+      pos_im_r <= bank_round(common_im + turn_im);
+      neg_re_r <= bank_round(common_re + turn_re);
+      neg_im_r <= bank_round(common_im - turn_im);
+    end
+    if (cyc_r == CYC_BANK_FIRST) begin
+      zero_re_r <= bank_round(zero_re);
+      zero_im_r <= bank_round(zero_im);
+    end
+  end
+
+  // Metric M_h = (Vq_re^2 + Vq_im^2) >> 11
+  function automatic acq_metric_t bank_metric(input acq_vq_t v_re, input acq_vq_t v_im);
+    logic [POWER_W-1:0] power;
+    power = POWER_W'(v_re * v_re) + POWER_W'(v_im * v_im);
+    return ACQ_METRIC_W'(power >> ACQ_METRIC_SHIFT);
+  endfunction
+
+  // Metrics of h = -4 .. 4 at index h + 4, and Vq of h = -3 .. 3 at h + 3
+  acq_metric_t [ACQ_HYPS-1:0] metric_h_r;
+  acq_vq_t [2*ACQ_HYP_MAX:0] v_re_h_r;
+  acq_vq_t [2*ACQ_HYP_MAX:0] v_im_h_r;
+
+  always_ff @(posedge i_clk) begin
+    if (cyc_r >= CYC_POWER_FIRST && cyc_r <= CYC_POWER_LAST) begin
+      metric_h_r[ACQ_HYP_EDGE+int'(pair_r)] <= bank_metric(pos_re_r, pos_im_r);
+      metric_h_r[ACQ_HYP_EDGE-int'(pair_r)] <= bank_metric(neg_re_r, neg_im_r);
+      if (pair_r <= 3'(ACQ_HYP_MAX)) begin
+        v_re_h_r[ACQ_HYP_MAX+int'(pair_r)] <= pos_re_r;
+        v_im_h_r[ACQ_HYP_MAX+int'(pair_r)] <= pos_im_r;
+        v_re_h_r[ACQ_HYP_MAX-int'(pair_r)] <= neg_re_r;
+        v_im_h_r[ACQ_HYP_MAX-int'(pair_r)] <= neg_im_r;
+      end
+    end
+    if (cyc_r == CYC_POWER_FIRST) begin
+      metric_h_r[ACQ_HYP_EDGE] <= bank_metric(zero_re_r, zero_im_r);
+      v_re_h_r[ACQ_HYP_MAX] <= zero_re_r;
+      v_im_h_r[ACQ_HYP_MAX] <= zero_im_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycles 10 to 13: threshold and strong-signal floor products
+  // ---------------------------------------------------------------------------
+
+  logic [THR_W-1:0] thr_x_r;
+  logic [XD_W-1:0] xd_low_r;
+  logic [XD_W-1:0] xd_high_r;
+  logic [XD_W-1:0] xd_r;
+  logic [STRONG_W-1:0] strong_rhs_r;
+
+  // Split X (L^2 - F^2) over two cycles
+  always_ff @(posedge i_clk) begin
+    if (cyc_r == CYC_XD_LOW) begin
+      thr_x_r  <= THR_W'(i_cfg.acq_thr[7:0]) * THR_W'(x_r);
+      xd_low_r <= XD_W'(x_r) * XD_W'(strong_diff_r[SQ_W/2-1:0]);
+    end
+    if (cyc_r == CYC_XD_HIGH) begin
+      xd_high_r <= XD_W'(x_r) * XD_W'(strong_diff_r[SQ_W-1:SQ_W/2]);
+    end
+    if (cyc_r == CYC_XD_SUM) begin
+      xd_r <= xd_low_r + (xd_high_r << (SQ_W / 2));
+    end
+    if (cyc_r == CYC_XD_SCALE) begin
+      strong_rhs_r <= STRONG_W'(ACQ_STRONG) * STRONG_W'(xd_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle 15: best hypothesis, lowest h on a tie
+  // ---------------------------------------------------------------------------
+
+  acq_metric_t best_metric;
+  logic [ACQ_HYP_W-1:0] best_index;
+
+  always_comb begin
+    best_metric = metric_h_r[ACQ_HYP_EDGE-ACQ_HYP_MAX];
+    best_index  = '0;
+    for (int h = 1; h <= 2 * ACQ_HYP_MAX; h++) begin
+      if (metric_h_r[ACQ_HYP_EDGE-ACQ_HYP_MAX+h] > best_metric) begin
+        best_metric = metric_h_r[ACQ_HYP_EDGE-ACQ_HYP_MAX+h];
+        best_index  = ACQ_HYP_W'(h);
+      end
+    end
+  end
+
+  acq_metric_t metric_r;
+  logic [ACQ_HYP_W-1:0] hyp_r;
+  acq_metric_t lo_r;
+  acq_metric_t hi_r;
+  acq_vq_t v_re_r;
+  acq_vq_t v_im_r;
+
+  // Index h* + 3 reads M_(h*-1) at h* + 3 and M_(h*+1) at h* + 5
+  always_ff @(posedge i_clk) begin
+    if (cyc_r == CYC_BEST) begin
+      metric_r <= best_metric;
+      hyp_r    <= best_index;
+      lo_r     <= metric_h_r[best_index];
+      hi_r     <= metric_h_r[best_index+2];
+      v_re_r   <= v_re_h_r[best_index];
+      v_im_r   <= v_im_h_r[best_index];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycles 16 and 17: threshold and floor tests
+  // ---------------------------------------------------------------------------
+
+  logic thr_ok_r;
+  logic [ACQ_METRIC_W+SQ_W-1:0] metric_level_r;
+  logic cross_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      thr_ok_r <= 1'b0;
+      metric_level_r <= '0;
+      cross_r <= 1'b0;
+    end else begin
+      if (cyc_r == CYC_TEST) begin
+        thr_ok_r <= {metric_r, {ACQ_THR_SHIFT{1'b0}}} >= thr_x_r;
+        metric_level_r <= (ACQ_METRIC_W + SQ_W)'(metric_r) * (ACQ_METRIC_W + SQ_W)'(level_sq_r);
+      end
+      if (cyc_r == CYC_CROSS) begin
+        cross_r <= warm_r && first_r && thr_ok_r &&
+            (ML_W'({metric_level_r, {ACQ_STRONG_SHIFT{1'b0}}}) >= ML_W'(strong_rhs_r));
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Threshold, capture and noise estimate
+  // Cycle 18: capture and view
   // ---------------------------------------------------------------------------
 
-  logic [ACQ_METRIC_W-1:0] metric;
-  logic [ENERGY_W-1:0] diff_abs_re;
-  logic [ENERGY_W-1:0] diff_abs_im;
-  logic [ENERGY_W-1:0] diff_max;
-  logic [ENERGY_W-1:0] diff_min;
-  logic [ENERGY_W:0] diff_mag_r;
-  logic [3:0] noise_k;
-  logic signed [NX_W+1:0] noise_delta;
-  logic [NX_W-1:0] nx_new;
   logic capture;
   acq_view_t view_next;
 
-  // Approximate |D| as max + 3/8 min
-  assign diff_abs_re = diff_re_r[ENERGY_W-1] ? ENERGY_W'(-diff_re_r) : ENERGY_W'(diff_re_r);
-  assign diff_abs_im = diff_im_r[ENERGY_W-1] ? ENERGY_W'(-diff_im_r) : ENERGY_W'(diff_im_r);
-  assign diff_max = (diff_abs_re >= diff_abs_im) ? diff_abs_re : diff_abs_im;
-  assign diff_min = (diff_abs_re >= diff_abs_im) ? diff_abs_im : diff_abs_re;
-  assign metric = ACQ_METRIC_W'(((ENERGY_W + 2)'(energy_r) + (ENERGY_W + 2)'({diff_mag_r, 1'b0})) >> 9);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      thr_r <= '0;
-      metric_r <= '0;
-      cross_r <= 1'b0;
-      diff_mag_r <= '0;
-    end else begin
-      if (cyc_r == CYC_MAGNITUDE) begin
-        diff_mag_r <= (ENERGY_W + 1)'(diff_max) + (ENERGY_W + 1)'(diff_min >> 2) + (ENERGY_W + 1)'(diff_min >> 3);
-      end
-      if (cyc_r == CYC_CORR_FIRST) begin
-        thr_r <= THR_W'(i_cfg.acq_thr) * THR_W'(nx_r);
-      end
-      if (cyc_r == CYC_THRESHOLD) begin
-        metric_r <= metric;
-        cross_r  <= warm_r && (THR_W'({metric, 12'd0}) >= thr_r);
-      end
-    end
-  end
-
-  assign noise_k = warm_r ? i_cfg.noise_shift : warm_shift_r;
-  assign noise_delta = $signed({3'b000, metric_r, 8'd0}) - $signed({2'b00, nx_r});
-  assign nx_new = NX_W'($signed({2'b00, nx_r}) + (noise_delta >>> noise_k));
-  // Capture only once the previous metric is known, so that cand_minus is real
-  assign capture = search_r && (view_r.fill != ACQ_FILL_W'(ACQ_PART_MIN)) && !commit_r && cross_r
-                 && (!cand_live_r || (metric_r > view_r.cand_metric));
+  assign capture = full_r && cross_r && (!held_r || (metric_r > view_r.cand_metric));
 
   always_comb begin
     view_next = view_r;
     view_next.marker = 1'b0;
     view_next.warm = warm_r;
-    view_next.reserved = 1'b0;
+    view_next.reserved = '0;
     view_next.level_frac = lx_new_r[ACQ_LEVEL_FRAC_W-1:0];
-    if (search_r) begin
-      view_next.prev_metric = metric_r;
-      if (noise_run_r) begin
-        view_next.noise_frac = nx_new[ACQ_NOISE_FRAC_W-1:0];
-      end
-      if (capture) begin
-        view_next.cand_valid = 1'b1;
-        view_next.cand_age = '0;
-        view_next.cand_metric = metric_r;
-        view_next.cand_minus = view_r.prev_metric;
-        view_next.cand_plus = '0;
-        view_next.cand_d_re = ACQ_DIFF_W'(diff_re_r >>> ACQ_DIFF_SHIFT);
-        view_next.cand_d_im = ACQ_DIFF_W'(diff_im_r >>> ACQ_DIFF_SHIFT);
-        view_next.cand_s_re = seg_re_r[ACQ_SEGS-1];
-        view_next.cand_s_im = seg_im_r[ACQ_SEGS-1];
-        view_next.lead_corr = '0;
-        view_next.lead_energy = '0;
-      end else if (cand_live_r) begin
-        view_next.cand_age = age_r;
-        if (age_r == ACQ_AGE_W'(1)) begin
-          view_next.cand_plus = metric_r;
-        end
-        view_next.lead_corr   = lead_corr_r;
-        view_next.lead_energy = lead_energy_r;
-      end else begin
-        view_next.cand_valid = 1'b0;
+    view_next.prev_metric = full_r ? metric_r : '0;
+    if (capture) begin
+      view_next.cand_valid = 1'b1;
+      view_next.cand_age = '0;
+      view_next.cand_metric = metric_r;
+      view_next.cand_minus = view_r.prev_metric;
+      view_next.cand_plus = '0;
+      view_next.cand_h = hyp_r;
+      view_next.cand_lo = lo_r;
+      view_next.cand_hi = hi_r;
+      view_next.cand_v_re = v_re_r;
+      view_next.cand_v_im = v_im_r;
+    end else if (held_r) begin
+      view_next.cand_age = age_r;
+      if (age_r == ACQ_AGE_W'(1)) begin
+        view_next.cand_plus = metric_r;
       end
     end else begin
-      view_next.prev_metric = '0;
+      view_next.cand_valid = 1'b0;
     end
   end
+
+  acq_view_t view_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      view_out_r  <= '0;
-      noise_out_r <= '0;
+      view_out_r <= '0;
     end else if (cyc_r == CYC_CAPTURE) begin
-      view_out_r  <= view_next;
-      noise_out_r <= noise_run_r ? nx_new[NX_W-1:ACQ_NOISE_FRAC_W] : nx_r[NX_W-1:ACQ_NOISE_FRAC_W];
+      view_out_r <= view_next;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Detection: frequency and phase angles, timing fraction
+  // Detection: timing and frequency vertices, phase angle, sync state
   // ---------------------------------------------------------------------------
 
-  logic signed [ANGLE_W-1:0] angle_d;
-  logic signed [ANGLE_W-1:0] angle_s;
-  logic angle_d_done;
-  logic angle_s_done;
-  logic signed [ANGLE_W-1:0] s_re_scaled;
-  logic signed [ANGLE_W-1:0] s_im_scaled;
+  logic signed [ACQ_OFFSET_W-1:0] delta_t;
+  logic signed [ACQ_OFFSET_W-1:0] delta_f;
+  logic busy_t;
+  logic busy_f;
+  logic signed [ANGLE_W-1:0] angle_v;
+  logic angle_done;
 
-  assign s_re_scaled = ANGLE_W'(view_in.cand_s_re) <<< 4;
-  assign s_im_scaled = ANGLE_W'(view_in.cand_s_im) <<< 4;
+  fol_acq_vertex #(
+      .METRIC_W(ACQ_METRIC_W),
+      .OFFSET_W(ACQ_OFFSET_W)
+  ) u_vertex_timing (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (cyc_r == '0),
+      .i_minus (view_in.cand_minus),
+      .i_centre(view_in.cand_metric),
+      .i_plus  (view_in.cand_plus),
+      .o_offset(delta_t),
+      .o_busy  (busy_t)
+  );
 
-  fol_cordic #(
-      .IN_W   (ANGLE_W),
-      .ITERS  (14),
-      .ANGLE_W(ANGLE_W)
-  ) u_cordic_freq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(cyc_r == '0),
-      .i_x    (ANGLE_W'(view_in.cand_d_re)),
-      .i_y    (ANGLE_W'(view_in.cand_d_im)),
-      .o_angle(angle_d),
-      .o_done (angle_d_done)
+  fol_acq_vertex #(
+      .METRIC_W(ACQ_METRIC_W),
+      .OFFSET_W(ACQ_OFFSET_W)
+  ) u_vertex_freq (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (cyc_r == '0),
+      .i_minus (view_in.cand_lo),
+      .i_centre(view_in.cand_metric),
+      .i_plus  (view_in.cand_hi),
+      .o_offset(delta_f),
+      .o_busy  (busy_f)
   );
 
   fol_cordic #(
@@ -539,134 +685,83 @@ module fol_acq
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(cyc_r == '0),
-      .i_x    (s_re_scaled),
-      .i_y    (s_im_scaled),
-      .o_angle(angle_s),
-      .o_done (angle_s_done)
+      .i_x    (ANGLE_W'(view_in.cand_v_re)),
+      .i_y    (ANGLE_W'(view_in.cand_v_im)),
+      .o_angle(angle_v),
+      .o_done (angle_done)
   );
 
-  // Restoring division for the parabola vertex
-  logic signed [ACQ_METRIC_W+1:0] para_num;
-  logic signed [ACQ_METRIC_W+2:0] para_den;
-  logic [DIV_W-1:0] div_trial;
-  logic [ACQ_METRIC_W:0] para_mag;
-  logic para_clip;
+  // freq = (32 (h - 3) + delta_f) 3 2^17, the phase carried 43.5 samples on
+  logic signed [STEP_W-1:0] freq_steps;
+  logic signed [NCO_FREQ_W-1:0] freq_r;
+  logic signed [NCO_FREQ_W+7:0] carry_r;
+  logic [NCO_PHASE_W-1:0] phase_r;
 
-  assign para_num = $signed({2'b00, view_in.cand_plus}) - $signed({2'b00, view_in.cand_minus});
-  assign para_den = ($signed(
-      {3'b000, view_in.cand_metric}
-  ) <<< 2) - ($signed(
-      {3'b000, view_in.cand_minus}
-  ) <<< 1) - ($signed(
-      {3'b000, view_in.cand_plus}
-  ) <<< 1);
-  assign div_trial = div_rem_r << 1;
-
-  // Put the peak half a sample toward the larger neighbour when the three
-  // metrics give no vertex within half a sample (den < 2 or a quotient of 16
-  // or more)
-  assign para_mag = para_num < 0 ? (ACQ_METRIC_W + 1)'(-para_num) : (ACQ_METRIC_W + 1)'(para_num);
-  assign para_clip = (para_num != 0) && ((para_den <= 0) || ($signed(
-      {2'b00, para_mag, 1'b0}
-  ) >= (ACQ_METRIC_W + 4)'(para_den)));
+  assign freq_steps = (STEP_W'($signed(
+      {1'b0, view_r.cand_h}
+  )) - STEP_W'(ACQ_HYP_MAX)) * STEP_W'(32) + STEP_W'(delta_f);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      div_busy_r <= 1'b0;
-      div_step_r <= '0;
-      div_rem_r  <= '0;
-      div_den_r  <= '0;
-      div_quot_r <= '0;
-      div_neg_r  <= 1'b0;
-      div_clip_r <= 1'b0;
-    end else if (cyc_r == '0) begin
-      div_busy_r <= 1'b1;
-      div_step_r <= '0;
-      div_rem_r  <= DIV_W'(para_num < 0 ? -para_num : para_num);
-      div_den_r  <= para_den[ACQ_METRIC_W+2] ? '0 : DIV_W'(para_den);
-      div_quot_r <= '0;
-      div_neg_r  <= para_num < 0;
-      div_clip_r <= para_clip;
-    end else if (div_busy_r) begin
-      if (div_trial >= div_den_r && div_den_r != '0) begin
-        div_rem_r  <= div_trial - div_den_r;
-        div_quot_r <= {div_quot_r[DELTA_W-3:0], 1'b1};
-      end else begin
-        div_rem_r  <= div_trial;
-        div_quot_r <= {div_quot_r[DELTA_W-3:0], 1'b0};
+      freq_r  <= '0;
+      carry_r <= '0;
+      phase_r <= '0;
+    end else begin
+      if (cyc_r == CYC_COMMIT_FREQ) begin
+        freq_r <= (NCO_FREQ_W'(freq_steps) * NCO_FREQ_W'(ACQ_FREQ_STEP_MUL)) <<< ACQ_FREQ_STEP_SHIFT;
       end
-      div_step_r <= div_step_r + 1'b1;
-      if (div_step_r == 3'(DIV_STEPS - 1)) begin
-        div_busy_r <= 1'b0;
+      if (cyc_r == CYC_COMMIT_CARRY) begin
+        carry_r <= (NCO_FREQ_W + 8)'(freq_r) * (NCO_FREQ_W + 8)'(ACQ_PHASE_CARRY);
+      end
+      if (cyc_r == CYC_PHASE) begin
+        phase_r <= NCO_PHASE_W'({angle_v, 8'd0}) + NCO_PHASE_W'(carry_r >>> ACQ_PHASE_CARRY_SHIFT);
       end
     end
   end
 
-  // Carry the segment-3 phase forward to the commit sample
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      freq_r    <= '0;
-      advance_r <= '0;
-      angle_s_r <= '0;
-      phase_r   <= '0;
-    end else begin
-      if (cyc_r == CYC_FREQ) begin
-        freq_r <= NCO_FREQ_W'(angle_d) <<< 12;
-        advance_r <= (NCO_FREQ_W + 8)'(NCO_FREQ_W'(angle_d) <<< 12) * $signed(
-            {1'b0, commit_age_r, 1'b0} + 8'd15
-        );
-        angle_s_r <= angle_s;
-      end
-      if (cyc_r == CYC_PHASE) begin
-        phase_r <= NCO_PHASE_W'({angle_s_r, 8'd0}) + NCO_PHASE_W'(advance_r >>> 9);
-      end
-    end
+  sync_state_t sync_init;
+  track_view_t track_init;
+
+  always_comb begin
+    sync_init = '0;
+    sync_init.marker = 1'b1;
+    sync_init.sym_next = delta_t < 0;
+    sync_init.phase = phase_r;
+    sync_init.freq = freq_r;
+    sync_init.pos = TIM_POS_W'(delta_t[ACQ_OFFSET_W-2:0]) << 14;
+    track_init = '0;
+    track_init.sync = sync_init;
   end
 
   // ---------------------------------------------------------------------------
   // Output token
   // ---------------------------------------------------------------------------
 
-  logic signed [DELTA_W-1:0] delta;
-  sync_state_t sync_init;
-  track_view_t track_init;
   fe_tok_t tok_next;
-
-  logic [DELTA_W-2:0] quotient;
-
-  assign quotient = div_clip_r ? (DELTA_W - 1)'(16) : div_quot_r;
-  assign delta = div_neg_r ? -$signed({1'b0, quotient}) : $signed({1'b0, quotient});
-
-  always_comb begin
-    sync_init = '0;
-    sync_init.marker = 1'b1;
-    sync_init.sym_next = delta < 0;
-    sync_init.phase = phase_r;
-    sync_init.freq = freq_r;
-    sync_init.pos = TIM_POS_W'(delta[DELTA_W-2:0]) << 14;
-    track_init = '0;
-    track_init.sync = sync_init;
-  end
 
   always_comb begin
     tok_next = in_r;
     if (run_r) begin
-      tok_next.rec.common.level = lx_new_r[LX_W-1:ACQ_LEVEL_FRAC_W];
+      tok_next.rec.common.level = level_new;
       if (commit_r) begin
-        tok_next.rec.common.mode = MODE_VERIFY;
+        tok_next.rec.common.mode = MODE_LEAD;
         tok_next.rec.common.hold = 1'b1;
         tok_next.rec.common.prof_idx = prof_idx_r;
         tok_next.rec.common.prof_copy = prof_copy_r;
+        tok_next.rec.common.sym_cnt = '0;
         tok_next.rec.common.err_carrier = '0;
         tok_next.rec.common.err_timing = '0;
         tok_next.rec.common.err_valid = 1'b0;
+        tok_next.rec.common.vfy = '0;
         tok_next.rec.view.track = track_init;
       end else begin
-        tok_next.rec.common.noise = noise_out_r;
+        tok_next.rec.common.noise = noise_new_r;
         tok_next.rec.view.search.acq = view_out_r;
       end
     end
   end
+
+  logic detect_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -677,11 +772,11 @@ module fol_acq
   end
 
   // Build the output token from the slot input and the result registers,
-  // which all hold still from cycle 17 until the next slot has started.
+  // which all hold still from cycle 19 until the next slot has started
   assign o_tok = tok_next;
   // Count the holder in the cycle prof_cur is read, so a commit can never
   // see the copy free after a channel has taken it
-  assign o_hold_acq_valid = (cyc_r == '0) && decide && pass;
+  assign o_hold_acq_valid = (cyc_r == '0) && commit;
   assign o_hold_acq_prof = prof_sel;
   assign o_hold_acq_copy = prof_copy_sel;
   assign o_evt_detect = detect_r;
@@ -692,16 +787,28 @@ module fol_acq
     assert ($bits(sync_state_t) == SYNC_STATE_W);
   end
 
-  // Both angles and the vertex are ready before the phase step
+  // The angle and both vertices are ready before the phase step
+  a_commit_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   cyc_r == CYC_FREQ |-> angle_d_done && angle_s_done && !div_busy_r);
+                   cyc_r == CYC_PHASE |-> angle_done && !busy_t && !busy_f)
+  else $error("fol_acq: detection values not ready");
 
   // A slot never starts before the previous one has produced its token
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot |-> cyc_r == CYC_LAST);
+  a_slot_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot |-> cyc_r == CYC_LAST)
+  else $error("fol_acq: slot arrived before the token was final");
 
-  // A detection leaves the record in verify mode with its profile held
+  // A detection leaves the record in lead mode with its profile held
+  a_detect_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   detect_r |-> o_tok.rec.common.mode == MODE_VERIFY && o_tok.rec.common.hold);
+                   detect_r |-> o_tok.rec.common.mode == MODE_LEAD && o_tok.rec.common.hold)
+  else $error("fol_acq: detection without lead mode");
+
+  // A candidate never outlives its hold
+  a_hold_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (cyc_r == '0 && in_run && view_in.cand_valid) |-> view_in.cand_age < ACQ_AGE_W'(ACQ_HOLD))
+  else $error("fol_acq: candidate held past its commit");
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ rtl/fol_regs_cnt.sv
 rtl/fol_regs.sv
 rtl/fol_ingress.sv
 rtl/fol_cordic.sv
+rtl/fol_acq_vertex.sv
 rtl/fol_acq.sv
 rtl/fol_sync.sv
 rtl/fol_div.sv

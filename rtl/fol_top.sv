@@ -240,7 +240,6 @@ module fol_top
     ingress_cfg.ch_enable     = cfg.ch_enable;
     ingress_cfg.ch_profile    = cfg.ch_profile;
 
-    acq_cfg.preamble          = cfg.preamble;
     acq_cfg.acq_ref           = cfg.acq_ref;
     acq_cfg.acq_thr           = cfg.acq_thr;
     acq_cfg.noise_shift       = cfg.noise_shift;
@@ -273,9 +272,6 @@ module fol_top
 
     for (int index = 0; index < NUM_PROFILES; index++) begin
       for (int copy = 0; copy < 2; copy++) begin
-        acq_cfg.prof[index][copy].lead_len     = cfg.prof[index][copy].lead_len;
-        acq_cfg.prof[index][copy].lead_pat     = cfg.prof[index][copy].lead_pat;
-
         mf_cfg.prof[index][copy].k             = cfg.prof[index][copy].k;
         mf_cfg.prof[index][copy].d             = cfg.prof[index][copy].d;
         mf_cfg.prof[index][copy].p             = cfg.prof[index][copy].p;

@@ -3,20 +3,15 @@
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from model import burst as tx
 from model import channel
 from model import frontend as fe
 
 SLOT_CYCLES = 20
-# acq_prof_t and acq_cfg_t members, first member first, as declared in fol_acq_pkg
-ACQ_PROF_FIELDS = [("lead_len", 6), ("lead_pat", 32)]
-ACQ_PROF_W = sum(w for _, w in ACQ_PROF_FIELDS)
-ACQ_CFG_FIELDS = [
-    ("preamble", 32), ("acq_ref", 64 * 8), ("acq_thr", 16), ("noise_shift", 4),
-    ("prof", 8 * 2 * ACQ_PROF_W), ("prof_cur", 8),
-]
+# acq_cfg_t members, first member first, as declared in fol_acq_pkg
+ACQ_CFG_FIELDS = [("acq_ref", 64 * 8), ("acq_thr", 16), ("noise_shift", 4), ("prof_cur", 8)]
 
 # sync_cfg_t members, as declared in fol_sync_pkg
 SYNC_CFG_FIELDS = [
@@ -37,18 +32,11 @@ def pack_acq_cfg(cfg):
     acq_ref = 0
     for k, (re, im) in enumerate(cfg.acq_ref):
         acq_ref |= (((im & 0xF) << 4) | (re & 0xF)) << (8 * k)
-    prof = 0
-    for index in range(8):
-        for copy in range(2):
-            p = cfg.prof[index][copy]
-            word = _pack(ACQ_PROF_FIELDS, {name: getattr(p, name) for name, _ in ACQ_PROF_FIELDS})
-            prof |= word << ((2 * index + copy) * ACQ_PROF_W)
     prof_cur = 0
     for index, copy in enumerate(cfg.prof_cur):
         prof_cur |= (copy & 1) << index
     values = {
-        "preamble": cfg.preamble, "acq_ref": acq_ref, "acq_thr": cfg.acq_thr,
-        "noise_shift": cfg.noise_shift, "prof": prof, "prof_cur": prof_cur,
+        "acq_ref": acq_ref, "acq_thr": cfg.acq_thr, "noise_shift": cfg.noise_shift, "prof_cur": prof_cur,
     }
     return _pack(ACQ_CFG_FIELDS, values)
 
@@ -125,7 +113,11 @@ class SlotDriver:
             assert detects == len(holds) <= 1, f"{detects} detect pulses, holds {holds}"
             self.detects += detects
             self.holds.extend(holds)
-        return fe.unpack_token(int(dut.o_tok.value))
+        # Read the token as the next stage captures it, after the last cycle's updates
+        await ReadOnly()
+        word = int(dut.o_tok.value)
+        await Timer(1, unit="ps")
+        return fe.unpack_token(word)
 
 
 def token_diff(got, want):

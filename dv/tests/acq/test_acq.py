@@ -64,8 +64,7 @@ async def acq_clean_preamble(dut):
     await drv.start()
     rng = np.random.default_rng(11)
     cases = [(190.3, 0.013, 1.0), (207.8, -0.019, -2.5), (183.0, 0.0, 0.3)]
-    lead_len = cfg.prof[0][0].lead_len
-    commit_age = 2 * (lead_len - 7)
+    commit_age = fe.ACQ_HOLD
     for index, (delay, freq, phase) in enumerate(cases):
         signal, _ = fe_unit.burst_samples(rng, cfg, 500, delay, freq, phase, esn0_db=10.0)
         samples = fe_unit.quantize(signal, LEVEL)
@@ -78,7 +77,7 @@ async def acq_clean_preamble(dut):
 
         # Check the sync slice written at detection
         st = fe.SYNC_SLICE.unpack(fe.sync_slice(fe.rec_view(rec)))
-        assert st["marker"] == 1 and fe.rec_common(rec)["mode"] == fe.MODE_VERIFY
+        assert st["marker"] == 1 and fe.rec_common(rec)["mode"] == fe.MODE_LEAD
         freq_est = st["freq"] / 2.0 ** 32
         assert abs(freq_est - freq / 2) < 0.001, f"case {index}: frequency {freq_est} vs {freq / 2}"
         timing = peak + decode_timing(st) / 32
@@ -109,28 +108,8 @@ async def acq_noise_alone(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def acq_preamble_like_noise(dut):
-    """A preamble followed by the wrong lead is held as a candidate and dropped, never detected."""
-    # Keep the threshold and averaging this case was drawn for. The data after
-    # the wrong lead crosses the reset threshold on correlation sidelobes.
-    cfg = fe_unit.unit_config(acq_thr=64, noise_shift=6)
-    drv = fe_unit.SlotDriver(dut, cfg)
-    await drv.start()
-    rng = np.random.default_rng(13)
-    # Flip every other lead bit so that every lead symbol's alpha is inverted
-    wrong_lead = cfg.prof[0][0].lead_pat ^ 0x55555555
-    signal, _ = fe_unit.burst_samples(rng, cfg, 400, 195.5, 0.008, 0.7, esn0_db=10.0, lead_pat=wrong_lead)
-    samples = fe_unit.quantize(signal, LEVEL)
-    detect_at, _, _, events = await feed(drv, cfg, samples, ch=3, stop_on_detect=False)
-    dut._log.info("wrong lead: events %s", events)
-    assert detect_at is None and drv.detects == 0, "wrong lead was detected"
-    assert any(e == "captured" for _, e in events), "the preamble never became a candidate"
-    assert any(e == "dropped" for _, e in events), "the candidate was never dropped"
-
-
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def acq_larger_peak_replaces(dut):
-    """A weaker false peak 30 samples ahead is replaced by the real preamble."""
+    """A weaker false peak 10 samples ahead, inside the hold, is replaced by the real preamble."""
     cfg = fe_unit.unit_config()
     drv = fe_unit.SlotDriver(dut, cfg)
     await drv.start()
@@ -140,11 +119,11 @@ async def acq_larger_peak_replaces(dut):
     decoy_alpha = tx.pattern_signs(cfg.preamble, 32)
     decoy_alpha = decoy_alpha * np.concatenate(([1], decoy_alpha[:-1]))
     decoy = 0.55 * np.exp(1j * 2.0) * fe.gmsk.modulate(decoy_alpha, 64)
-    start = int(delay) - 30
+    start = int(delay) - 10
     signal[start:start + 64] += decoy
     samples = fe_unit.quantize(signal, LEVEL)
     detect_at, rec, _, events = await feed(drv, cfg, samples, ch=17)
-    commit_age = 2 * (cfg.prof[0][0].lead_len - 7)
+    commit_age = fe.ACQ_HOLD
     dut._log.info("decoy then burst: events %s, detection at %s", events, detect_at)
     assert sum(1 for _, e in events if e == "captured") >= 2, "the decoy never became a candidate"
     assert detect_at is not None and abs(detect_at - commit_age - (delay + 63)) <= 1, "wrong peak won"
@@ -223,7 +202,7 @@ async def acq_parabola_edges(dut):
     cfg = fe_unit.unit_config()
     drv = fe_unit.SlotDriver(dut, cfg)
     await drv.start()
-    commit_age = 2 * (cfg.prof[0][0].lead_len - 7)
+    commit_age = fe.ACQ_HOLD
 
     # Metrics before, at and after the peak, with the timing fraction they must give
     cases = [
@@ -239,8 +218,8 @@ async def acq_parabola_edges(dut):
         view = fe.SEARCH_VIEW.pack({
             "hist": 0x5A3C_96E1 * (1 << 90) + 777, "fill": 128, "warm": 1, "prev_metric": 321, "cand_valid": 1,
             "cand_age": commit_age - 1, "cand_metric": metric, "cand_minus": minus, "cand_plus": plus,
-            "cand_d_re": 1200, "cand_d_im": -300, "cand_s_re": 150, "cand_s_im": 90,
-            "lead_corr": 40, "lead_energy": 200,
+            "cand_h": 3 + index % 4, "cand_lo": (metric * 3) // 4, "cand_hi": metric // 2,
+            "cand_v_re": 1200 - 700 * index, "cand_v_im": -300 + 500 * index,
         })
         rec = fe.make_rec({"level": 300, "noise": 500}, view)
         detect_at, out, want_tok, _ = await feed(drv, cfg, [(120, -40)], ch=11, rec=rec, label=f"case {index}")
@@ -253,40 +232,15 @@ async def acq_parabola_edges(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
-async def acq_lead_check_loudness(dut):
-    """A loud history asks for a positive lead sum, a quieter one for 6 times the sum plus the energy."""
-    cfg = fe_unit.unit_config(acq_thr=65535)
-    drv = fe_unit.SlotDriver(dut, cfg)
-    await drv.start()
-    commit_age = 2 * (cfg.prof[0][0].lead_len - 7)
-
-    # Loud entries, lead sum, lead energy and whether the candidate commits
-    cases = [(64, -1, 120, False), (52, -1, 120, False), (51, -1, 120, True), (52, 0, 120, True),
-             (0, -20, 120, True), (0, -21, 120, False), (51, -30, 180, True), (51, -31, 180, False)]
-    for index, (loud, lead_corr, lead_energy, commits) in enumerate(cases):
-        hist = sum((0b0100 if j % 2 else 0b0001) << (4 * j) for j in range(loud))
-        view = fe.SEARCH_VIEW.pack({
-            "hist": hist, "fill": 128, "warm": 1, "cand_valid": 1, "cand_age": commit_age - 1,
-            "cand_metric": 3000, "cand_minus": 900, "cand_plus": 1000, "lead_corr": lead_corr,
-            "lead_energy": lead_energy,
-        })
-        rec = fe.make_rec({"level": 200, "noise": 300}, view)
-        detect_at, _, want, _ = await feed(drv, cfg, [(40, -40)], ch=40 + index, rec=rec, label=f"case {index}")
-        dut._log.info("loud %d, lead sum %d of %d: detection %s", loud, lead_corr, lead_energy, detect_at)
-        assert (detect_at == 0) == commits, f"case {index}: commit {detect_at == 0}, expected {commits}"
-        assert bool(want.extra.get("dropped")) != commits
-
-
-@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def acq_clean_start_in_preamble(dut):
-    """Clean starts 24 and 32 samples into a preamble and 16 ahead of it detect it at its peak."""
+    """Clean starts 16, 4 and 1 samples ahead of a preamble detect it at its peak on a full history."""
     cfg = fe_unit.unit_config(acq_thr=72, noise_shift=8)
     cfg.prof = [[tx.with_profile(p, lead_pat=0x00B5A6C3) for p in pair] for pair in cfg.prof]
     drv = fe_unit.SlotDriver(dut, cfg)
     await drv.start()
     rng = np.random.default_rng(17)
-    commit_age = 2 * (cfg.prof[0][0].lead_len - 7)
-    for index, lost in enumerate((24, 32, -16)):
+    commit_age = fe.ACQ_HOLD
+    for index, lost in enumerate((-16, -4, -1)):
         delay = 420.0 + 0.3 * index
         signal, _ = fe_unit.burst_samples(rng, cfg, 700, delay, 0.006, 1.1, esn0_db=14.0)
         samples = fe_unit.quantize(signal, LEVEL)
@@ -309,7 +263,7 @@ def test_acq():
     runner.run(
         toplevel="fol_acq",
         sources=[rtl / "fol_pkg.sv", rtl / "fol_acq_pkg.sv", rtl / "fol_sync_pkg.sv",
-                 rtl / "fol_cordic.sv", rtl / "fol_acq.sv"],
+                 rtl / "fol_cordic.sv", rtl / "fol_acq_vertex.sv", rtl / "fol_acq.sv"],
         test_module="test_acq",
         test_dir=Path(__file__).parent,
         build_name="acq",

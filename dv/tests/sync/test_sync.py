@@ -264,7 +264,7 @@ def test_chain():
     runner.run(
         toplevel="fol_front_tb",
         sources=[rtl / "fol_pkg.sv", rtl / "fol_acq_pkg.sv", rtl / "fol_sync_pkg.sv", rtl / "fol_cordic.sv",
-                 rtl / "fol_acq.sv", rtl / "fol_sync.sv", Path(__file__).parent / "fol_front_tb.sv"],
+                 rtl / "fol_acq_vertex.sv", rtl / "fol_acq.sv", rtl / "fol_sync.sv", Path(__file__).parent / "fol_front_tb.sv"],
         test_module="test_sync",
         test_dir=Path(__file__).parent,
         build_name="sync/chain",
