@@ -55,7 +55,7 @@ class Traffic:
         self.model_error = None
 
     def add(self, ch, profile, count=1, info=None, gap=(64.0, 96.0), blank_after_lead=False,
-            status=None, require=records.STATUS_OK, max_freq=MAX_FREQ):
+            status=None, require=records.STATUS_OK, max_freq=MAX_FREQ, level=LEVEL):
         """Append count bursts to channel ch's stream."""
         re_parts, im_parts = self.streams.setdefault(ch, ([], []))
         for _ in range(count):
@@ -66,7 +66,7 @@ class Traffic:
                                                      esn0_db=ESN0_DB)
             start = int(np.ceil(impairments.delay))
             length = start + 2 * len(bst.alpha) + 8
-            re_samples, im_samples = channel.received_iq(bst, length, impairments, self.rng, LEVEL)
+            re_samples, im_samples = channel.received_iq(bst, length, impairments, self.rng, level)
             if blank_after_lead:
                 cut = start + 2 * (burst.PREAMBLE_LEN + profile.lead_len)
                 re_samples[cut:] = 0

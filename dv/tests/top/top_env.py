@@ -80,6 +80,7 @@ class ChannelizerSource:
         self.dropped_in_reset = 0
         self.taken_at = {}
         self.taken = Event()
+        self.ignored_bits = None
         self.log = logging.getLogger("cocotb.axis")
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tdata.value = 0
@@ -133,7 +134,10 @@ class ChannelizerSource:
                 if not queue:
                     continue
                 i, q = queue.popleft()
-                dut.s_axis_tdata.value = (i & 0xFFF) | ((q & 0xFFF) << 16)
+                word = (i & 0xFFF) | ((q & 0xFFF) << 16)
+                if self.ignored_bits is not None:
+                    word |= self.ignored_bits() & 0xF000F000
+                dut.s_axis_tdata.value = word
                 dut.s_axis_tuser.value = ch
                 dut.s_axis_tvalid.value = 1
 
