@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import Timer
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.apb.constants import APBSlvErr
 
 from model import records
@@ -168,10 +168,11 @@ async def move_layout(env, layout):
     regs = env.regs
     enable = regs.const("CTRL_ENABLE")
     await regs.write("CTRL", enable | regs.const("CTRL_QUIESCE"))
+    await RisingEdge(env.dut.clk)
     for _ in range(200):
         if await regs.read("STATUS") & regs.const("STATUS_IDLE"):
             break
-        await Timer(400, "ns")
+        await ClockCycles(env.dut.clk, 100)
     else:
         env.error("STATUS.IDLE never set before the layout change")
     layout = dict(env.layout, **layout)
