@@ -168,7 +168,7 @@ class Env:
     """
 
     def __init__(self, dut, rng, ring_size, jobs, max_cycles, ar_ready_p=0.7, r_valid_p=0.8,
-                 free_ready_p=0.4, res_ready_p=0.5, half_cycles=(4, 20), release_delay=(5, 40)):
+                 free_ready_p=0.4, res_ready_p=0.5, half_cycles=(4, 20), release_delay=(5, 40), outer_lead=None):
         self.dut = dut
         self.rng = rng
         self.ring_size = ring_size
@@ -181,6 +181,7 @@ class Env:
         self.res_ready_p = res_ready_p
         self.half_cycles = half_cycles
         self.release_delay = release_delay
+        self.outer_lead = outer_lead
         self.cycle = 0
         self.mem = bytearray(ring_size * PAGE * 128)
         self.slverr = set()
@@ -217,6 +218,8 @@ class Env:
         self.eng_read_prev = None
         self.eng_count = 0
         self.eng_phase = "idle"
+        self.eng_lead = None
+        self.outer_early = 0
         self.bank_llr_checked = 0
 
         # Result writer stand-in
@@ -392,6 +395,10 @@ class Env:
         self.eng_job = job
         self.eng_outer = outer
         self.eng_count = self.rng.randint(*self.half_cycles)
+        self.eng_lead = None
+        if outer and self.outer_lead is not None:
+            self.eng_lead = self.rng.randint(*self.outer_lead)
+            self.eng_count = max(self.eng_count, self.eng_lead + 1)
         self.eng_phase = "half"
 
     def drive(self):
@@ -453,9 +460,19 @@ class Env:
                 inp["llr_rd"] = self.eng_reads.pop()
             elif not self.eng_reads:
                 self.eng_count -= 1
+
+                # Report the outer results ahead of the end of the half
+                if self.eng_lead is not None and self.eng_count == self.eng_lead:
+                    crc_ok, same = self.eng_job.script[self.eng_iter]
+                    dut.i_outer_done.value = 1
+                    dut.i_crc_ok.value = crc_ok
+                    dut.i_dec_same.value = same
+                    self.outer_early += 1
                 if self.eng_count <= 0:
                     dut.i_half_done.value = 1
-                    if self.eng_outer:
+                    if self.eng_outer and self.eng_lead is not None:
+                        self.eng_phase = "idle"
+                    elif self.eng_outer:
                         self.eng_phase = "outer_wait"
                         self.eng_count = rng.randint(1, 5)
                     else:
@@ -877,6 +894,29 @@ async def abort_mark_survives_later_entry(dut):
     assert status == ABORTED, f"job 2 completed as {STATUS_NAME[status]}, expected ABORTED"
     assert env.by_tag[3].result["status"] == SPILL_ERROR
     assert env.by_tag[1].result["decoded"] == 1, "job 1 was not decoded"
+
+
+@cocotb.test()
+async def outer_done_before_half_done(dut):
+    """The engine reports each outer half's CRC and comparison results one to three cycles before the half
+    ends, and iteration control still counts them."""
+    ring_size = 1
+    await reset(dut, ring_size)
+    rng = random.Random(707)
+    plan = [
+        (0, 200, {"at": 0, "script": [(0, 0), (1, 1)] + [(0, 0)] * 14}),
+        (1, 150, {"at": 10, "iter_limit": 3, "script": [(1, 1)] * 16}),
+        (2, 120, {"at": 20, "iter_limit": 6, "script": [(1, 1), (1, 0), (0, 1), (1, 1)] + [(0, 0)] * 12}),
+        (0, 80, {"iter_limit": 2, "script": [(0, 0)] * 16}),
+        (3, 60, {"at": 40, "iter_limit": 1, "script": [(1, 1)] * 16}),
+    ]
+    jobs = ring_jobs(rng, ring_size, plan)
+    env = Env(dut, rng, ring_size, jobs, max_cycles=60_000, outer_lead=(1, 3))
+    await env.run()
+    counts = env.check()
+    dut._log.info("%d outer results came ahead of their half's end", env.outer_early)
+    assert env.outer_early >= 10, f"only {env.outer_early} outer results came early"
+    assert counts.get(OK, 0) + counts.get(CRC_FAIL, 0) == len(jobs)
 
 
 def test_jobq():
