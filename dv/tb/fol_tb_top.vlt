@@ -8,3 +8,7 @@ public_flat_rw -module "fol_tb_top" -var "*"
 
 // The channel reset strobes, which the register tests check per channel
 public_flat_rw -module "fol_top" -var "ch_reset"
+
+// The profile copy release, which the reprofile test times its commit against
+public_flat_rw -module "fol_top" -var "hold_rel_valid"
+public_flat_rw -module "fol_top" -var "hold_rel_prof"
