@@ -423,6 +423,100 @@ unused sample bits) need tests. Every cover point is hit in the default build
 except ``c_reprofile_at_burst_end`` and ``c_ring_full``. The waiver file
 holds 16 waivers (5 lines, 11 port signals).
 
+Tests for the listed misses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port bits and the two cover points above that needed stimulus have tests
+of their own in ``dv/tests/top/``. Each runs in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - ``test_ports.py``
+       ``apb_port_bits``
+     - Reads and writes at every byte address of a word, with every
+       ``PPROT`` value, every ``PSTRB`` value on an RW register and six
+       unmapped words, which must answer ``PSLVERR``, read 0 and change
+       nothing. ``PREAMBLE`` reads back every data bit both ways.
+   * - ``test_ports.py``
+       ``axi_layouts_and_strobes``
+     - A random layout of the four areas within their alignments (seed
+       41), its bitwise complement and the first again, each used by fresh
+       channels after a quiesce. The profiles have K = 72 to 120, which
+       leave 1 to 7 bytes in the last payload beat. Every result is compared
+       with the model, and the write strobes seen must be exactly 0xFF and
+       the seven partial values.
+   * - ``test_ports.py``
+       ``longest_bursts``
+     - A K = 1,024 burst, decoded bit-exact. Its payload write and its
+       fetch reads must reach 16 beats.
+   * - ``test_ports.py``
+       ``full_scale_samples``
+     - Samples at full scale (unit amplitude 2,047 LSB) with random values
+       in the ignored TDATA bits, and ``LLR_SCALE_MAX`` at 128. The model's
+       LLRs must reach -31 and +31, and the spilled LLRs must equal them.
+       At the reset value of 96 no LLR passes 28.
+   * - ``test_rings.py``
+       ``ring_full``
+     - A one-page ring filled by 18 bursts of 7 units while the read
+       address channel is held, so the 19th is refused. It checks
+       ``CNT_RING_FULL``, ``INT_STATUS.RING_FULL`` alone and ``o_irq``,
+       their clearing, and that the 20th burst is stored after the 18th
+       once the reads run again.
+   * - ``test_rings.py``
+       ``busy_channel_refused``
+     - Second bursts of two channels that pass verification while a write
+       of the first burst is held in the write engine or waits in the
+       request queue, and a fourth burst that passes verification while
+       the third burst's header response is held. All three are refused
+       as ring full, and the bursts after them are stored in place.
+   * - ``test_rings.py``
+       ``reset_header_in_engine``
+     - A channel reset while the header write of the channel's burst is
+       held in the write engine. The job completes once as ABORTED, and the
+       next burst is stored after the aborted reservation.
+   * - ``test_rings.py``
+       ``reset_job_pending``
+     - 67 jobs with the read address channel held, so 65 fill the fetch
+       stage and the queue and the last two wait in their pending slots.
+       One of those channels is reset. Its five queued jobs and its pending
+       job complete as ABORTED, ``CNT_ABORTED`` counts six, nothing is
+       dropped, and the channel's next burst is stored after the last
+       aborted reservation.
+   * - ``test_reprofile.py``
+       ``reprofile_at_burst_end``
+     - Commits timed so that the flip of the current copy falls one cycle
+       before, on and one cycle after the cycle in which a burst gives its
+       copy back. The test reads ``hold_rel_valid`` of fol_top (public in
+       ``dv/tb/fol_tb_top.vlt``) and times the ``COMMIT`` write from the
+       measured commit latency and ``o_irq``. Every commit must be
+       accepted, every burst must decode with the copy it captured, and the
+       holder counts must fall to 0.
+
+These tests were run with ``FOL_COVERAGE_DIR`` set, in both builds, and
+the toggle and user points of their own data files were read with the
+parser of ``dv/coverage/report.py``. ``make coverage`` needs the data of the
+whole suite and was not run with them. In those files every bit of
+``apb_paddr``, ``apb_pprot``, ``apb_prdata``, ``apb_pslverr``,
+``m_axi_awaddr`` and ``s_axis_tdata`` toggles both ways in both builds,
+and ``c_ring_full`` and ``c_reprofile_at_burst_end`` are hit in the default
+build (the latter once, by the commit whose flip falls on the release). Eight bits in each build do not toggle, because
+no transfer that the interface section allows drives them. They stay in
+``dv/coverage/known_misses.tsv`` with that reason:
+
+* ``m_axi_araddr[0]``, ``[1]`` and ``[3]``, because every fetch burst starts
+  on a 32-byte ring unit;
+* ``m_axi_arlen[1]``, because every fetch burst is 4, 8, 12 or 16 beats;
+* ``m_axi_arlen[7]``, ``m_axi_awlen[5]`` and ``m_axi_awlen[7]``, because no
+  burst is longer than 16 beats;
+* ``m_axi_wstrb[0]``, because every write beat enables byte lane 0.
+
+The other bits of these ports below those limits (``m_axi_araddr[2]`` and
+``[4]``, for example) toggle only through their random value before reset.
+
 Mutants
 -------
 
@@ -701,9 +795,9 @@ The kill rate counts the first verdict of each row, before any test was added
 for a survivor. fol_axi_wr_arb and fol_top have no unit tests, so their
 first-stage kills are top-level tests counted in the unit-test column.
 
-Of the 24 survivors, 9 are proved equivalent, 3 are killed by tests added for
-them, and 12 are known issues with their reasons. No row of the campaign is
-waived. Counting the three rows that the new tests kill, the tests kill 139
+Of the 24 survivors, 9 are proved equivalent, 7 are killed by tests added for
+them, and 8 are known issues with their reasons. No row of the campaign is
+waived. Counting the seven rows that the new tests kill, the tests kill 143
 of the 151 rows that are not proved equivalent.
 
 .. list-table::
@@ -868,10 +962,10 @@ mutant, where it fails.
        spill-error job join the order list before it.
    * - M71
      - fol_jobq ``outer_seen_r``
-     - Known issue. The mutant forgets ``i_outer_done`` when it comes
-       before ``i_half_done``. fol_ilv raises it at least one cycle after
-       the half ends, and the unit testbench keeps the same order, so
-       only a reordered unit-level stimulus could kill the row.
+     - Killed by the new unit test ``outer_done_before_half_done``, whose
+       engine stand-in raises ``i_outer_done`` one to three cycles before
+       ``i_half_done``. The mutant forgets the early result, and no job
+       completes before the watchdog.
    * - M77
      - fol_jobq_fetch ``err_r``
      - Equivalent, proved on fol_jobq. Every fetch start clears the flag,
@@ -936,19 +1030,20 @@ mutant, where it fails.
        starts and uses it only in its later steps.
    * - M180
      - fol_spill_wr ``o_busy``
-     - Known issue. No test lets a new burst of a channel pass
-       verification while a write request of the same channel still waits
-       in the request queue. There the mutant hides the request from the
-       busy check, and the burst is reserved instead of refused.
+     - Killed by the new top-level test ``busy_channel_refused``. The
+       mutant reserves the second bursts that must be refused while their
+       channels' writes wait, so ``CNT_RING_FULL`` stays 0 and an extra
+       job completes.
    * - M186
      - fol_spill_wr ``cur_r.aborted``
-     - Known issue. No test resets a channel while a header write is in
-       the write engine. The mutant then marks the headers of other
-       channels as aborted and misses the one of the reset channel.
+     - Killed by the new top-level test ``reset_header_in_engine``. The
+       mutant misses the abort of the header held in the write engine, and
+       the job completes as OK instead of ABORTED.
    * - M188
      - fol_spill_wr ``trk_live_r``
-     - Known issue, the same gap as M180 for a write that waits for its
-       response. The mutant hides it from the busy check.
+     - Killed by the new top-level test ``busy_channel_refused``, in which
+       the fourth burst passes verification while the third burst's
+       header response is held.
    * - M190
      - fol_top ``o_apb_pready``
      - Killed by the new top-level test ``reset_in_apb_access``, which

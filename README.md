@@ -133,7 +133,10 @@ whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
 for detection, verification, tracking, spilled LLRs and headers,
 `test_resets.py`, `test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
-range edges and Doppler rate), `dv/tests/load/` for the reduced load test and
+range edges and Doppler rate, `test_ports.py` for every bit of the bus ports,
+`test_rings.py` for full rings, busy channels and channel resets in the spill
+and the queue, `test_reprofile.py` for a commit on the cycle a burst ends),
+`dv/tests/load/` for the reduced load test and
 `dv/tests/model/` for the reference model itself. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
 and decoder, their batch versions and floating-point twins. The proofs are in
@@ -162,9 +165,10 @@ cover points in `dv/sva/*_cov.sv`.
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %) and the lean build's top level (93.8 % of branches). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers | `make coverage` |
-| Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses | `make coverage` |
-| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build | `make coverage` |
-| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 3 more killed by tests added for them, 9 proved equivalent, 12 listed below as known issues | `make mutants-all` |
+| Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses, measured before the port and ring tests | `make coverage` |
+| Same, port bits left by the port and ring tests | every bit | 8 bits in each build, which no allowed transfer drives, listed as known misses | coverage data of `test_ports.py`, `test_rings.py` and `test_reprofile.py` |
+| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build, measured before the ring and reprofile tests, which hit the other two | `make coverage` |
+| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 9 proved equivalent, 8 listed below as known issues | `make mutants-all` |
 | CI sample of 30 mutants | every survivor explained | 21 killed, 8 proved equivalent, 1 waived | `make mutants` |
 | Correctness properties | proved | 17 of 17 tasks pass: six proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
@@ -219,17 +223,21 @@ meet the same budget when joined (`doc/layout.rst`).
   reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
   below 95 % of lines (no tests or waivers were added while their redesign
   was under way), the RAM wrappers' shape-choice functions run only at
-  elaboration and are not waived yet, the lean build misses one branch of
-  the top level, 27 (default) and 31 (lean) top-level port bits do not toggle both
-  ways, and the cover points of a reprofile at a burst end and of a full ring
-  are not hit. Toggle counts include the random values before reset, and
-  several cover points read internal signals of fol_spill, fol_spill_wr and
-  fol_jobq.
-- Mutants: 12 survivors of the campaign are not closed. M48, M129, M140, M141
-  and M151 are probably equivalent but not proved, M53, M128 and M174 only
-  move a cycle within a limit that no test checks, and M71, M180, M186 and
-  M188 need stimulus that no test makes (`dv/mutants/mutants.tsv` gives each
-  reason). The front-end units were not drawn in the campaign. M25 stays
+  elaboration and are not waived yet, and the lean build misses one branch
+  of the top level. Eight port bits in each build never toggle, because no
+  transfer of the interface section drives them (`m_axi_araddr[0]`, `[1]`
+  and `[3]`, `m_axi_arlen[1]` and `[7]`, `m_axi_awlen[5]` and `[7]`,
+  `m_axi_wstrb[0]`). They are listed, not waived. The other port bits and
+  cover points that were listed are hit by `test_ports.py`, `test_rings.py`
+  and `test_reprofile.py`, which was checked on the coverage data of those
+  tests alone, not by `make coverage` over a whole `make test`. Toggle counts
+  include the random values before reset, so some bits that the ports never
+  drive count as toggled, and several cover points read internal signals of
+  fol_spill, fol_spill_wr and fol_jobq.
+- Mutants: 8 survivors of the campaign are not closed. M48, M129, M140, M141
+  and M151 are probably equivalent but not proved, and M53, M128 and M174
+  only move a cycle within a limit that no test checks
+  (`dv/mutants/mutants.tsv` gives each reason). The front-end units were not drawn in the campaign. M25 stays
   waived: it differs only if a held profile copy changes in mid-burst, which
   fol_regs never allows, and no proof was made.
 - Completion of every job is proved in parts. The job queue is proved at a
@@ -254,10 +262,9 @@ meet the same budget when joined (`doc/layout.rst`).
 - The per-unit rows of the area and timing tables in `doc/synthesis.rst` are
   from before the memory and area changes. The totals are from `make synth`
   of the RTL before the port-budget changes of fol_siso and fol_ilv.
-- A channel reset with its job in the pending slot is tested at unit level
-  (`dv/tests/spill`) but not at the top level, where it needs 64 queued
-  jobs. The ring's units in use are not visible in a register, so the
-  top-level tests check the ring write positions only.
+- The ring's units in use are not visible in a register, so the top-level
+  tests check the ring write positions, the refusals and the recovery of a
+  full ring only.
 - A profile commit that falls on the detection cycle cannot be placed from
   the ports, so the test places it clearly before and after.
 - The two profile copies (2,112 bits), the acquisition reference (512 bits)
