@@ -427,7 +427,7 @@ Tests for the listed misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The port bits and the two cover points above that needed stimulus have tests
-of their own in ``dv/tests/top/``. Each runs in both builds.
+of their own in ``dv/tests/top/``. Each runs and passes in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -503,7 +503,9 @@ whole suite and was not run with them. In those files every bit of
 ``apb_paddr``, ``apb_pprot``, ``apb_prdata``, ``apb_pslverr``,
 ``m_axi_awaddr`` and ``s_axis_tdata`` toggles both ways in both builds,
 and ``c_ring_full`` and ``c_reprofile_at_burst_end`` are hit in the default
-build (the latter once, by the commit whose flip falls on the release). Eight bits in each build do not toggle, because
+build (the latter once, by the commit whose flip falls on the release).
+``c_reset_job_pending``, which the spill unit tests hit before, is now hit at
+the top level as well. Eight bits in each build do not toggle, because
 no transfer that the interface section allows drives them. They stay in
 ``dv/coverage/known_misses.tsv`` with that reason:
 
@@ -798,7 +800,10 @@ first-stage kills are top-level tests counted in the unit-test column.
 Of the 24 survivors, 9 are proved equivalent, 7 are killed by tests added for
 them, and 8 are known issues with their reasons. No row of the campaign is
 waived. Counting the seven rows that the new tests kill, the tests kill 143
-of the 151 rows that are not proved equivalent.
+of the 151 rows that are not proved equivalent. M71, M180, M186 and M188 were
+run again on their own once their tests existed
+(``mutants.py run --all --only M71 M180 M186 M188``), and all four were
+killed.
 
 .. list-table::
    :header-rows: 1

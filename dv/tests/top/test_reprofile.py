@@ -145,7 +145,6 @@ class Committer:
         self.env = env
         self.log = log
         self.regs = env.regs
-        self.latency = None
 
     async def write_shadow(self, profile):
         shadow = self.regs.const("REG_PROF_SHADOW")

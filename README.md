@@ -230,7 +230,7 @@ meet the same budget when joined (`doc/layout.rst`).
   and `[3]`, `m_axi_arlen[1]` and `[7]`, `m_axi_awlen[5]` and `[7]`,
   `m_axi_wstrb[0]`). They are listed, not waived. The other port bits and
   cover points that were listed are hit by `test_ports.py`, `test_rings.py`
-  and `test_reprofile.py`, which was checked on the coverage data of those
+  and `test_reprofile.py`. This was checked on the coverage data of those
   tests alone, not by `make coverage` over a whole `make test`. Toggle counts
   include the random values before reset, so some bits that the ports never
   drive count as toggled, and several cover points read internal signals of
@@ -238,9 +238,10 @@ meet the same budget when joined (`doc/layout.rst`).
 - Mutants: 8 survivors of the campaign are not closed. M48, M129, M140, M141
   and M151 are probably equivalent but not proved, and M53, M128 and M174
   only move a cycle within a limit that no test checks
-  (`dv/mutants/mutants.tsv` gives each reason). The front-end units were not drawn in the campaign. M25 stays
-  waived: it differs only if a held profile copy changes in mid-burst, which
-  fol_regs never allows, and no proof was made.
+  (`dv/mutants/mutants.tsv` gives each reason). The front-end units were not
+  drawn in the campaign. M25 stays waived: it differs only if a held profile
+  copy changes in mid-burst, which fol_regs never allows, and no proof was
+  made.
 - Completion of every job is proved in parts. The job queue is proved at a
   depth of 4 (full queue and abort of a full queue included), while its
   bounded and progress checks run at depth 2. The spill part is proved at 2
