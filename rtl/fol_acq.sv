@@ -30,6 +30,7 @@ module fol_acq
   localparam int STRONG_W = XD_W + 4;
   localparam int ML_W = ACQ_METRIC_W + SQ_W + ACQ_STRONG_SHIFT;
   localparam int STEP_W = 8;
+  localparam int FLOOR_ACC_W = ACQ_NOISE_W + ACQ_FLOOR_FRAC_W;
 
   // Slot schedule
   localparam logic [CYC_W-1:0] CYC_SQUARES = CYC_W'(1);
@@ -85,7 +86,9 @@ module fol_acq
   acq_code_t code_new;
   logic [10:0] mag_re;
   logic [10:0] mag_im;
+  logic clean_start;
   logic [ACQ_LEVEL_W-1:0] level_in;
+  logic level_hold;
   logic [ACQ_LEVEL_W-1:0] mag_mean;
   logic [LX_W-1:0] lx_in;
   logic [LX_W-1:0] lx_new;
@@ -128,7 +131,11 @@ module fol_acq
     end
   end
 
-  assign level_in = in_r.rec.common.level;
+  // Restart the level from the floor at a clean start, because the level of
+  // the last burst would hide a weak burst right behind it
+  assign clean_start = in_r.rec.view.search.acq[VIEW_W-1];
+  assign level_in = clean_start ? in_r.rec.common.noise[ACQ_NOISE_W-1:ACQ_NOISE_FRAC_W] :
+      in_r.rec.common.level;
   assign mag_re = sample_mag(in_r.sample.re);
   assign mag_im = sample_mag(in_r.sample.im);
   assign code_new.i_sign = in_r.sample.re[SAMPLE_W-1];
@@ -136,10 +143,11 @@ module fol_acq
   assign code_new.q_sign = in_r.sample.im[SAMPLE_W-1];
   assign code_new.q_big = {1'b0, mag_im} >= level_in;
 
-  // Track the mean magnitude
+  // Track the mean magnitude, held over the guard that follows a clean start
   assign mag_mean = ({1'b0, mag_re} + {1'b0, mag_im}) >> 1;
   assign lx_in = {level_in, view_in.level_frac};
-  assign lx_new = LX_W'($signed(
+  assign level_hold = view_in.warm && (view_in.fill < ACQ_FILL_W'(ACQ_LEVEL_HOLD - 1));
+  assign lx_new = level_hold ? lx_in : LX_W'($signed(
       {1'b0, lx_in}
   ) + ($signed(
       {1'b0, mag_mean, {ACQ_LEVEL_FRAC_W{1'b0}}} - {1'b0, lx_in}
@@ -163,6 +171,7 @@ module fol_acq
   logic first_r;
   logic warm_r;
   logic floor_run_r;
+  logic floor_warm_r;
   logic held_r;
   logic commit_r;
   logic [3:0] floor_shift_r;
@@ -192,6 +201,7 @@ module fol_acq
       first_r <= 1'b0;
       warm_r <= 1'b0;
       floor_run_r <= 1'b0;
+      floor_warm_r <= 1'b0;
       held_r <= 1'b0;
       commit_r <= 1'b0;
       floor_shift_r <= '0;
@@ -208,6 +218,7 @@ module fol_acq
       warm_r <= warm_new;
       floor_run_r <= !view_in.cand_valid && (!view_in.warm ||
                                              (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX)));
+      floor_warm_r <= view_in.warm;
       held_r <= view_in.cand_valid;
       commit_r <= commit;
       floor_shift_r <= (warm_new || i_cfg.noise_shift < fill_log) ? i_cfg.noise_shift : fill_log;
@@ -233,8 +244,12 @@ module fol_acq
   square_t level_sq_r;
   square_t floor_sq_r;
   square_t strong_diff_r;
-  logic signed [ACQ_NOISE_W+1:0] floor_delta;
+  logic [FLOOR_ACC_W-1:0] floor_acc;
+  logic signed [FLOOR_ACC_W+1:0] floor_delta;
+  logic [FLOOR_ACC_W-1:0] floor_new;
+  logic [3:0] floor_shift;
   logic [ACQ_NOISE_W-1:0] noise_new_r;
+  logic [ACQ_FLOOR_FRAC_W-1:0] noise_frac_new_r;
 
   assign level_new   = lx_new_r[LX_W-1:ACQ_LEVEL_FRAC_W];
   assign floor_level = noise_in_r[ACQ_NOISE_W-1:ACQ_NOISE_FRAC_W];
@@ -247,31 +262,36 @@ module fol_acq
     end
   end
 
-  // Follow the level with the floor while no candidate is held
+  // Follow the level with the floor while no candidate is held, and only
+  // very slowly while a burst is in sight (L^2 > 2 F^2)
+  assign floor_acc = {noise_in_r, view_r.noise_frac};
   assign floor_delta = $signed(
-      {2'b00, level_new, {ACQ_NOISE_FRAC_W{1'b0}}}
+      {2'b00, level_new, {(ACQ_NOISE_FRAC_W + ACQ_FLOOR_FRAC_W) {1'b0}}}
   ) - $signed(
-      {2'b00, noise_in_r}
+      {2'b00, floor_acc}
   );
+  assign floor_shift = (floor_warm_r && (level_sq_r > (floor_sq_r << 1))) ?
+      4'(ACQ_SLOW_SHIFT) : floor_shift_r;
+  assign floor_new = FLOOR_ACC_W'($signed({2'b00, floor_acc}) + (floor_delta >>> floor_shift));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      big_count_r   <= '0;
-      level_sq_r    <= '0;
-      floor_sq_r    <= '0;
-      strong_diff_r <= '0;
-      noise_new_r   <= '0;
+      big_count_r      <= '0;
+      level_sq_r       <= '0;
+      floor_sq_r       <= '0;
+      strong_diff_r    <= '0;
+      noise_new_r      <= '0;
+      noise_frac_new_r <= '0;
     end else begin
       if (cyc_r == CYC_SQUARES) begin
         big_count_r <= big_count;
-        level_sq_r <= square_t'(level_new) * square_t'(level_new);
-        floor_sq_r <= square_t'(floor_level) * square_t'(floor_level);
-        noise_new_r <= floor_run_r ? ACQ_NOISE_W'($signed(
-            {2'b00, noise_in_r}
-        ) + (floor_delta >>> floor_shift_r)) : noise_in_r;
+        level_sq_r  <= square_t'(level_new) * square_t'(level_new);
+        floor_sq_r  <= square_t'(floor_level) * square_t'(floor_level);
       end
       if (cyc_r == CYC_STRONG_DIFF) begin
         strong_diff_r <= (level_sq_r > floor_sq_r) ? level_sq_r - floor_sq_r : '0;
+        noise_new_r <= floor_run_r ? floor_new[FLOOR_ACC_W-1:ACQ_FLOOR_FRAC_W] : noise_in_r;
+        noise_frac_new_r <= floor_run_r ? floor_new[ACQ_FLOOR_FRAC_W-1:0] : view_r.noise_frac;
       end
     end
   end
@@ -605,6 +625,7 @@ module fol_acq
     view_next.marker = 1'b0;
     view_next.warm = warm_r;
     view_next.reserved = '0;
+    view_next.noise_frac = noise_frac_new_r;
     view_next.level_frac = lx_new_r[ACQ_LEVEL_FRAC_W-1:0];
     view_next.prev_metric = full_r ? metric_r : '0;
     if (capture) begin

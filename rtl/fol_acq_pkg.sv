@@ -14,6 +14,9 @@ package fol_acq_pkg;
   localparam int ACQ_LEVEL_W = 12;
   localparam int ACQ_NOISE_W = 16;
   localparam int ACQ_NOISE_FRAC_W = 4;
+  localparam int ACQ_FLOOR_FRAC_W = 7;
+  localparam int ACQ_LEVEL_HOLD = 8;
+  localparam int ACQ_SLOW_SHIFT = 15;
   localparam int ACQ_METRIC_W = 16;
   localparam int ACQ_METRIC_SHIFT = 11;
   localparam int ACQ_AGE_W = 4;
@@ -69,7 +72,8 @@ package fol_acq_pkg;
     acq_metric_t                 cand_hi;
     acq_vq_t                     cand_v_re;
     acq_vq_t                     cand_v_im;
-    logic [12:0]                 reserved;
+    logic [ACQ_FLOOR_FRAC_W-1:0] noise_frac;
+    logic [5:0]                  reserved;
   } acq_view_t;
 
   // Configuration fields read by fol_acq
