@@ -220,20 +220,41 @@ When the history holds noise or the tail of a burst that was not received,
 values up to 0.31 lie ahead of the peak, which is above the threshold of
 0.19. The strong-signal floor removes them. A crossing must also reach a
 coefficient of (13/32)·(1 − F²/L²), where L is the level estimate and F the
-noise floor level, a slow average of L taken while no burst is in sight. For
-a burst at a per-sample SNR γ the ratio F²/L² is about 1/(1 + 1.27·γ), so
-the floor is 0.41·1.27γ/(1 + 1.27γ). The main peak is about
-0.85·γ/(1 + γ) and never under 0.75 of that, and the values ahead of it are
-at most 0.41 of the main peak. The floor therefore stays 1.1 to 1.3 times
-above the largest value ahead of the peak at every γ, while it stays under
-the main peak by 2.7 dB or more. At the operating point the floor is about
-0.17, under ``ACQ_THR``, so it costs no detections there.
+floor level, the level of the background before the burst. For a burst at
+a per-sample SNR γ the ratio F²/L² is about 1/(1 + 1.27·γ), so the floor
+is 0.41·1.27γ/(1 + 1.27γ). The main peak is about 0.85·γ/(1 + γ) and never
+under 0.75 of that, and the values ahead of it are at most 0.41 of the main
+peak. The floor therefore stays 1.16 to 1.38 times above the largest value
+ahead of the peak at every γ. It stays under the typical main peak by
+2.4 dB or more and under the smallest by 1.2 dB or more. At the operating
+point the floor is 0.176, under ``ACQ_THR``, against a typical peak of
+0.319 (2.6 dB) and a smallest of 0.239 (1.3 dB).
 
-The floor level follows a new background through ``NOISE_SHIFT``. After a
-long burst that was not received the floor has risen toward its level, and
-the next burst, if it follows at less than about 2^NOISE_SHIFT samples, is
-checked against a lower floor. That case is not covered by the argument
-above.
+The argument needs F to stay near the background while a burst is in
+sight, including a burst that is not received (another profile's lead, a
+burst missed or passed over during the blind time of a false commit), since
+search then runs over its data. F therefore follows L at the shift
+``noise_shift`` only while L² ≤ 2·F². A burst that keeps L that low has
+γ ≤ 0.79, where the main peak is at most 0.38 and the values ahead of it at
+most 0.15, under ``ACQ_THR`` without any floor. While L² > 2·F², F rises
+with a fixed shift of 15. Over the longest burst (K = 1,024, about 4,750
+samples) it covers at most 13.5% of the way from the background to the
+burst level, and with F there the floor still stays 1.10 times or more
+above the largest value ahead of the next peak at every γ. A real rise of
+the background by more than 3 dB is followed with a time constant of 32,768
+samples (0.33 s) until it is within 3 dB, and at ``noise_shift`` from there.
+The slow path needs the 7 extra fraction bits of ``noise_frac``, because a
+shift of 15 on the 4 fraction bits of ``noise`` would round every step to
+0. Several strong bursts in a row that are not received raise F further,
+as a rise of the background would.
+
+Behind a received burst the level estimate restarts from F at the clean
+start and is held for the first seven samples, which cover the rest of the
+guard tone. It then settles on the next preamble with its own time constant
+of 32 samples. Without the restart, the level of the burst that ended
+would still be several times that of a weak burst at its peak, which both
+raises the floor above the peak and turns the 2-bit history into signs
+only.
 
 Lead verification
 ~~~~~~~~~~~~~~~~~

@@ -151,8 +151,11 @@ view). Metric fields are 16-bit unsigned.
    * - cand_v_re, cand_v_im
      - 40:13
      - combined correlation Vq of the peak, 14 bits signed each
+   * - noise_frac
+     - 12:6
+     - extra fraction bits of the floor level
    * - reserved
-     - 12:0
+     - 5:0
      - 0
 
 Each hist entry holds bit 3 I sign, bit 2 I magnitude, bit 1 Q sign and
@@ -201,7 +204,8 @@ The sync slice occupies track-view bits 415:256 and is laid out as follows
 The view marker bit sits at the same position in both views. When fol_acq
 sees a channel in search mode whose view bit 415 is 1, the view still holds
 track state, and fol_acq processes the sample as if the whole search view
-were 0 except warm, which is 1. This is how the search view starts clean
+were 0 except warm, which is 1, and it replaces ``level`` with
+``noise >> 4`` before step 1. This is how the search view starts clean
 after fol_mf returns the channel to search, after a burst or a failed
 verification. The idle record (all zeros) is a clean search view with warm 0
 and a floor level of 0.
@@ -216,14 +220,16 @@ clean view above). Values written back are those after the last step.
 
 **1. Quantization and level.** For each component,
 ``mag = min(|x|, 2047)``. The component's magnitude bit is 1 when
-``mag >= level`` (the common field as read) and its sign bit is 1 when
-x < 0. The level then follows the mean magnitude. With
-``m = (mag_I + mag_Q) >> 1`` and ``Lx = level·32 + level_frac``,
+``mag >= level`` (the common field as read, or the restarted value of a
+clean start) and its sign bit is 1 when x < 0. The level then follows the
+mean magnitude. With ``m = (mag_I + mag_Q) >> 1`` and
+``Lx = level·32 + level_frac``,
 
 ``Lx' = Lx + ((32·m − Lx) >> 5)``, ``level = Lx' >> 5``,
 ``level_frac = Lx' mod 32``.
 
-L below is the new ``level``.
+While warm as read is 1 and ``fill + 1`` is less than 8, ``Lx' = Lx`` and
+the level keeps its value. L below is the new ``level``.
 
 **2. History.** hist[j] takes hist[j − 1] for j = 63 down to 1, and hist[0]
 takes the new code. ``fill' = min(fill + 1, 128)``, and warm becomes 1 when
@@ -329,21 +335,30 @@ read.
 
 **7. Floor level and previous metric.** When no candidate was held as read,
 and either warm was 0 as read or fill' = 128, the floor level follows the
-level estimate with the shift ``k = noise_shift`` once warm' is 1 and
-``k = min(noise_shift, floor(log2(fill')))`` while it is 0:
+level estimate. With F = ``noise >> 4`` as read, the shift is
 
-``noise = noise + ((16·L − noise) >> k)``.
+- ``k = min(noise_shift, floor(log2(fill')))`` while warm' is 0,
+- ``k = 15`` when warm was 1 as read and ``L² > 2·F²`` (a burst is in
+  sight),
+- ``k = noise_shift`` otherwise,
+
+and with ``Nx = noise·128 + noise_frac``,
+
+``Nx' = Nx + ((2048·L − Nx) >> k)``, ``noise = Nx' >> 7``,
+``noise_frac = Nx' mod 128``.
 
 Then ``prev_metric = M`` (0 when step 3 did not run).
 
 The level estimate and the floor level of the common part change only in
-search mode. They keep their values through a burst and are where the next
-search starts from, while the fraction bits, the history and the fill count
-start again from 0 and warm starts at 1. After a clean start the channel
-can therefore detect again from fill' = 65, on a full history. The floor
-level is left alone until fill' = 128 after such a clean start, since the
-history may already hold the next preamble, so bursts at the minimum guard
-never move it. After a channel reset, warm is 0, the warm-up shift weights
+search mode. The floor level keeps its value through a burst and is where
+the next search starts from. The level estimate restarts from the floor
+level and holds it for the first seven samples, which cover the rest of the
+guard tone of the burst that ended. The fraction bits, the history and the
+fill count start again from 0 and warm starts at 1. After a clean start the
+channel can therefore detect again from fill' = 65, on a full history. The
+floor level is left alone until fill' = 128 after such a clean start, since
+the history may already hold the next preamble, so bursts at the minimum
+guard never move it. After a channel reset, warm is 0, the warm-up shift weights
 the n-th level by about 2^−floor(log2 n), and detection waits for
 fill' = 128.
 
@@ -389,7 +404,7 @@ clean start.
 
 - δ_f is the offset of (cand_lo, cand_metric, cand_hi), and
   ``freq = (32·(cand_h − 3) + δ_f)·393216`` (2^-32 cycle per sample, at most
-  ±0.0214 cycle per symbol);
+  ±0.0205 cycle per symbol);
 - ψ is the angle of (cand_v_re, cand_v_im) by the CORDIC below, in units of
   2^-16 cycle, the carrier phase at the preamble centre 43.5 samples before
   n_c, and ``phase = (ψ·256 + ((freq·87) >> 9)) mod 2^24``;

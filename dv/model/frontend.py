@@ -50,7 +50,8 @@ SEARCH_VIEW = Layout(VIEW_W, [
     ("cand_hi", 56, 41, False),
     ("cand_v_re", 40, 27, True),
     ("cand_v_im", 26, 13, True),
-    ("reserved", 12, 0, False),
+    ("noise_frac", 12, 6, False),
+    ("reserved", 5, 0, False),
 ])
 
 SYNC_BASE = 256
@@ -102,6 +103,12 @@ NOISE_SHIFT_RESET = 8
 # Candidate hold in samples, and the strong-signal floor 13/32
 ACQ_HOLD = 12
 ACQ_STRONG = 13
+
+# Level hold after a clean start in samples, floor level shift while a burst
+# is in sight, and the floor level's extra fraction bits
+ACQ_LEVEL_HOLD = 8
+ACQ_SLOW_SHIFT = 15
+ACQ_NOISE_FRAC = 7
 
 # Hypothesis bank: h from -4 to 4, h = -3 .. 3 eligible, W(a) at a*3/128 cycle
 ACQ_HYP = 4
@@ -395,9 +402,13 @@ def parabola_offset(minus, centre, plus):
     return q if num >= 0 else -q
 
 
-def floor_shift(noise_shift, fill, warm):
-    """Averaging shift of the floor level, a running mean while warm is 0."""
-    return noise_shift if warm else min(noise_shift, fill.bit_length() - 1)
+def floor_shift(noise_shift, fill, warm, warm_as_read, level, floor):
+    """Averaging shift of the floor level of step 7."""
+    if not warm:
+        return min(noise_shift, fill.bit_length() - 1)
+    if warm_as_read and level * level > 2 * floor * floor:
+        return ACQ_SLOW_SHIFT
+    return noise_shift
 
 
 def crosses(metric, x, level, floor, acq_thr):
@@ -452,16 +463,23 @@ def acq_step(tok, cfg):
     if sv["marker"]:
         sv = SEARCH_VIEW.unpack(0)
         sv["warm"] = 1
+
+        # Restart the level from the floor, since the level of the last burst
+        # would hide a weak burst behind it
+        common["level"] = common["noise"] >> 4
     extra = {}
 
-    # Quantize to two bits and track the level
+    # Quantize to two bits
     x_re, x_im = tok.sample
     level = common["level"]
     mag_re, mag_im = min(abs(x_re), 2047), min(abs(x_im), 2047)
     code = ((x_re < 0) << 3) | ((mag_re >= level) << 2) | ((x_im < 0) << 1) | (mag_im >= level)
+
+    # Track the level, held over the guard tone that follows a clean start
     m = (mag_re + mag_im) >> 1
     lx = level * 32 + sv["level_frac"]
-    lx = lx + ((32 * m - lx) >> 5)
+    if not (sv["warm"] and sv["fill"] + 1 < ACQ_LEVEL_HOLD):
+        lx = lx + ((32 * m - lx) >> 5)
     level = lx >> 5
     common["level"] = level
     sv["level_frac"] = lx % 32
@@ -512,8 +530,11 @@ def acq_step(tok, cfg):
     # out of a burst, wait for fill' = 128, since the history may hold the
     # next preamble before then.
     if not held_as_read and (fill == 128 or not warm_as_read):
-        shift = floor_shift(cfg.noise_shift, fill, warm)
-        common["noise"] = common["noise"] + ((16 * level - common["noise"]) >> shift)
+        shift = floor_shift(cfg.noise_shift, fill, warm, warm_as_read, level, common["noise"] >> 4)
+        nx = (common["noise"] << ACQ_NOISE_FRAC) + sv["noise_frac"]
+        nx = nx + ((((16 * level) << ACQ_NOISE_FRAC) - nx) >> shift)
+        common["noise"] = nx >> ACQ_NOISE_FRAC
+        sv["noise_frac"] = nx % (1 << ACQ_NOISE_FRAC)
     sv["prev_metric"] = metric
 
     return replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)
