@@ -201,7 +201,6 @@ async def chain_acq_sync(dut):
     drv = fe_unit.SlotDriver(dut, cfg)
     await drv.start()
     rng = np.random.default_rng(23)
-    lead_len = cfg.prof[0][0].lead_len
     for case, (delay, freq, phase) in enumerate([(180.4, 0.011, 0.5), (201.7, -0.017, -2.0)]):
         signal, burst = fe_unit.burst_samples(rng, cfg, 440, delay, freq, phase, esn0_db=30.0)
         samples = fe_unit.quantize(signal, LEVEL)
@@ -231,9 +230,9 @@ async def chain_acq_sync(dut):
                 break
         assert detect_at is not None, f"case {case}: no detection"
 
-        # Compare with the transmitted phase at integer t from 24 + LEAD_LEN on, skipping the
-        # two strobes whose window still holds zeros
-        t = 24 + lead_len + np.arange(len(strobed))
+        # Compare with the transmitted phase at integer t from 37 on (lead symbol 3), skipping
+        # the two strobes whose window still holds zeros
+        t = 37 + np.arange(len(strobed))
         t, strobed = t[2:], strobed[2:]
         ideal = np.exp(1j * gmsk.gmsk_phase(burst.alpha, t))
         errors = [math.remainder(math.atan2(v[1], v[0]) - np.angle(i), 2 * math.pi) / (2 * math.pi)
