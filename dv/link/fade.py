@@ -1,11 +1,42 @@
 """Burst error rate in Clarke fading with and without fade compensation."""
 
 import argparse
+import math
 import sys
 
 import common
+from model import frontend
 
-DOPPLER = [0.001, 0.003, 0.01]
+# Recommended (fade_gain, fade_shift, slope clamp) by Doppler spread fd*T
+RECOMMENDED = {
+    0.001: (1, 10, 0),
+    0.003: (0, 10, 0),
+    0.01: (0, 10, 0),
+}
+
+RESET = (frontend.FADE_GAIN, frontend.FADE_SHIFT, frontend.FADE_SLOPE_MAX & 0xFF)
+
+
+def registers(setting):
+    gain, shift, clamp = setting
+    return dict(fade_shift=shift, fade_slope_max=(gain << 8) | clamp)
+
+
+def describe(setting):
+    fields = registers(setting)
+    return f"FADE_SHIFT {fields['fade_shift']:2d}, FADE_SLOPE_MAX 0x{fields['fade_slope_max']:03X}"
+
+
+def margin(default, lean):
+    """Lean minus default burst error rate, and twice the standard deviation of that difference.
+
+    The deviation is that of two independent binomial counts of n bursts at
+    their pooled rate. Paired bursts make the true deviation smaller, so the
+    test errs toward a miss.
+    """
+    difference = lean.bler - default.bler
+    pooled = (default.burst_errors + lean.burst_errors) / (default.bursts + lean.bursts)
+    return difference, 2 * math.sqrt(2 * pooled * (1 - pooled) / default.bursts)
 
 
 def main():
@@ -15,7 +46,7 @@ def main():
     parser.add_argument("--ebn0", type=float, default=15.0, help="mean Eb/N0 in dB")
     parser.add_argument("--doppler", type=float, action="append",
                         help="Doppler spread fd*T in cycles per symbol (default 0.001, 0.003, 0.01)")
-    parser.add_argument("--bursts", type=int, default=400, help="bursts per build and Doppler spread")
+    parser.add_argument("--bursts", type=int, default=400, help="bursts per build, setting and Doppler spread")
     parser.add_argument("--max-freq", type=float, default=common.ACQ_FREQ_RANGE,
                         help="carrier offsets are drawn within plus and minus this, in cycles per symbol")
     args = parser.parse_args()
@@ -27,30 +58,44 @@ def main():
     chunk = args.chunk or (16 if args.k <= 256 else 4)
     runner = common.Runner(args.jobs, args.seed)
     failures = []
-    results = {}
     try:
         print(f"K = {args.k}, Eb/N0 {args.ebn0} dB (Es/N0 {common.esn0_of(args.ebn0, profile):.2f} dB), "
               f"{args.bursts} bursts a point", flush=True)
-        for doppler in args.doppler or DOPPLER:
-            for build in common.builds(args):
+        print("a spread passes when the lean build's burst error rate exceeds the default build's, with its "
+              "recommended setting, by more than twice the standard deviation of the difference", flush=True)
+        for doppler in args.doppler or list(RECOMMENDED):
+            recommended = RECOMMENDED.get(doppler, RESET)
+            runs = [("default", "reset", RESET), ("default", "recommended", recommended), ("lean", "", None)]
+            results = {}
+            for build, name, setting in runs:
+
+                # Replay the same bursts and noise for every run of a spread
                 runner.restart()
-                # The channel takes the spread as a fraction of the sample rate
-                base = dict(receiver="sync", profile=profile, config=changes, tables={build: tables[build]},
+                config = dict(changes, **registers(setting)) if setting else changes
+                base = dict(receiver="sync", profile=profile, config=config, tables={build: tables[build]},
                             fade_en=build == "default", max_freq=args.max_freq, ebn0=args.ebn0,
                             doppler=doppler / 2)
                 counts = runner.run(base, -(-args.bursts // chunk), chunk)[build]
-                results[doppler, build] = counts
-                print(f"  fd*T {doppler:6.4f}  {build:7s}  bursts {counts.bursts:5d}  burst errors "
-                      f"{counts.burst_errors:5d}  BLER {counts.bler:8.3e}  missed {counts.missed:4d}  "
+                results[build, name] = counts
+                label = f"({describe(setting)})" if setting else "(fade registers unused)"
+                print(f"  fd*T {doppler:6.4f}  {build:7s} {name:11s} {label:35s}  bursts {counts.bursts:5d}  "
+                      f"burst errors {counts.burst_errors:5d}  BLER {counts.bler:6.3f}  missed {counts.missed:4d}  "
                       f"BER {counts.ber:9.3e}", flush=True)
                 if counts.model_errors:
-                    failures.append(f"fd*T {doppler}, {build} build: the model raised an error")
-            better = results[doppler, "default"].bler < results[doppler, "lean"].bler
-            verdict = "PASS" if better else "MISS"
-            print(f"{verdict} fd*T {doppler}: BLER {results[doppler, 'default'].bler:.3e} with fade compensation "
-                  f"against {results[doppler, 'lean'].bler:.3e} without, target lower with it", flush=True)
-            if not better:
-                failures.append(f"fd*T {doppler}: fade compensation does not lower the burst error rate")
+                    failures.append(f"fd*T {doppler}, {build} build {name}: the model raised an error")
+
+            # Judge the recommended setting, and show the reset setting's margin beside it
+            lean = results["lean", ""]
+            difference, limit = margin(results["default", "reset"], lean)
+            print(f"  fd*T {doppler}: lean minus default BLER {difference:+.3f} with the reset setting "
+                  f"(2 sigma {limit:.3f})", flush=True)
+            difference, limit = margin(results["default", "recommended"], lean)
+            clear = difference > limit
+            print(f"{'PASS' if clear else 'MISS'} fd*T {doppler}: lean minus default BLER {difference:+.3f} with the "
+                  f"recommended setting ({lean.bler:.3f} against {results['default', 'recommended'].bler:.3f}), "
+                  f"target above 2 sigma {limit:.3f}", flush=True)
+            if not clear:
+                failures.append(f"fd*T {doppler}: the default build is not clearly better than the lean build")
     finally:
         runner.close()
     return common.finish("link-fade", failures, runner)
