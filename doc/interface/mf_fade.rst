@@ -248,6 +248,44 @@ with and without the stage. The output level follows |g|², which is the
 weighting of the premultiply form. The fixed LLR scale of a burst then stays
 right while the amplitude fades.
 
+**Settings by Doppler spread.** The reset setting is too slow once the fade
+changes noticeably between two pilot groups. A smaller ``fade_gain`` then
+follows the channel better, although g carries more noise. The table gives
+the setting to load for a Doppler spread fd·T (the largest Doppler shift
+times the symbol period) with the default profile of the register section
+(D = 32, P = 4). Each setting gave the lowest burst error rate on the model
+among those tried, all within the stability rules above, at K = 64 and a mean
+Eb/N0 of 15 dB in Clarke fading. The register values are listed with the
+front-end settings in the register section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - fd·T
+     - ``fade_gain``
+     - ``fade_shift``
+     - Smax
+   * - 0.001
+     - 1
+     - 10
+     - 0
+   * - 0.003
+     - 0
+     - 10
+     - 0
+   * - 0.01
+     - 0
+     - 10
+     - 0
+
+With Smax = 0, ``fade_shift`` is not used. The slope hardly helps at these
+spreads, because the stability rule keeps its gain so low that it does not
+settle within the five pilot groups of a K = 64 burst. With the slope on,
+the best settings came within one or two failed bursts of 384 of the table's
+values, so the table leaves it off. With ``fade_gain`` = 0 only the two
+interior pilots of each group are used (see the strobe update above).
+
 Matched filter
 ~~~~~~~~~~~~~~
 

@@ -578,6 +578,28 @@ other settings reset to 0, so you must load them before enabling the block.
 bits 19:16 and ``timing_ki`` in bits 23:20. They reset to 4, 10, 14, 6 and
 10.
 
+The reset values of ``FADE_SHIFT`` and ``FADE_SLOPE_MAX`` suit AWGN and slow
+fading. For faster fading, load the values below for the Doppler spread that
+the channels see. The fade compensation section explains the choice and
+gives the measured burst error rates.
+
+.. list-table:: Fade settings by Doppler spread (default profile)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - fd·T
+     - ``FADE_SHIFT``
+     - ``FADE_SLOPE_MAX``
+   * - 0.001
+     - 10
+     - 0x100
+   * - 0.003
+     - 10
+     - 0x000
+   * - 0.01
+     - 10
+     - 0x000
+
 ``ACQ_REF[n]`` holds reference samples k = 4n to 4n+3, one byte each, sample
 4n in bits 7:0. In the byte of sample k, bits 3:0 are ``acq_ref[k][0]``
 (real part) and bits 7:4 are ``acq_ref[k][1]`` (imaginary part), both 4-bit
