@@ -292,10 +292,54 @@ front-end settings in the register section.
 
 With Smax = 0, ``fade_shift`` is not used. The slope hardly helps at these
 spreads, because the stability rule keeps its gain so low that it does not
-settle within the five pilot groups of a K = 64 burst. With the slope on,
-the best settings came within one or two failed bursts of 384 of the table's
-values, so the table leaves it off. With ``fade_gain`` = 0 only the two
-interior pilots of each group are used (see the strobe update above).
+settle within the five pilot groups of a K = 64 burst. In the search, no
+setting with the slope on failed more than one burst of 384 fewer than the
+table's setting, so the table leaves the slope off. With ``fade_gain`` = 0
+only the two interior pilots of each group are used (see the strobe update
+above).
+
+The burst error rates below were measured by ``make link-fade`` on the
+two-stage acquisition (hypothesis bank and lead verification), with 400
+bursts per point and the same bursts and noise in every run of a spread. The
+lean build does not read the fade registers, so it has one figure per
+spread. The default build counts as clearly better when the lean build's
+rate exceeds it by more than twice the standard deviation of the difference
+of two binomial counts of 400 bursts at their pooled rate. That deviation
+ignores the pairing of the bursts, so the test leans toward a miss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 17 17 17 37
+
+   * - fd·T
+     - Reset setting
+     - Table setting
+     - Lean build
+     - Default build with the table setting
+   * - 0.001
+     - 0.188
+     - 0.185
+     - 0.190
+     - not clearly better (0.005 against 0.055)
+   * - 0.003
+     - 0.318
+     - 0.152
+     - 0.340
+     - clearly better (0.188 against 0.061)
+   * - 0.01
+     - 0.877
+     - 0.625
+     - 0.922
+     - clearly better (0.297 against 0.059)
+
+At fd·T = 0.001 the fade changes little within a burst, so the carrier loop
+of the lean build follows it about as well as fol_fade does, and both builds
+lose about the same number of bursts. At fd·T = 0.01
+the fade decorrelates within about 38 symbols, close to the group spacing of
+36 symbols, and an estimate held from the last group is often far off by the
+end of the next. Interpolation between groups would track it better, but it
+needs the samples of every channel delayed by one group spacing, which the
+SRAM budget does not hold.
 
 Matched filter
 ~~~~~~~~~~~~~~
