@@ -294,7 +294,11 @@ With Smax = 0, ``fade_shift`` is not used. The slope hardly helps at these
 spreads, because the stability rule keeps its gain so low that it does not
 settle within the five pilot groups of a K = 64 burst. In the search, no
 setting with the slope on failed more than one burst of 384 fewer than the
-table's setting, so the table leaves the slope off. With ``fade_gain`` = 0
+table's setting, so the table leaves the slope off. The search ran before
+the two-stage acquisition was in place, and 128 of its bursts per spread are
+among those of ``make link-fade``. On 128 other bursts with the two-stage
+acquisition, the table's settings again came within a few bursts of their
+best neighbour. With ``fade_gain`` = 0
 only the two interior pilots of each group are used (see the strobe update
 above).
 

@@ -116,7 +116,7 @@ These targets run outside CI:
 | `make mutants-all` | the whole mutant campaign (the CI sample and 159 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
-| `make link-fade` | burst error rate in Clarke fading with and without fade compensation | 14 minutes on 2 workers |
+| `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
 | `make pnr UNIT=<unit>` | the stock ORFS flow on one unit to a routed layout, checked at the slow and fast corners (`doc/layout.rst`) | one to several hours |
@@ -160,7 +160,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
-| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
+| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %) and the lean build's top level (93.8 % of branches). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build | `make coverage` |
@@ -210,8 +210,16 @@ meet the same budget when joined (`doc/layout.rst`).
   only slowly with Eb/N0 while the missed bursts stayed between 11 % and
   26 %, which points at whole bursts lost to carrier slips on top of the
   acquisition misses.
-- In Clarke fading at fd·T 0.001 the margin of the default build is small
-  (87 against 97 failed bursts of 400).
+- In Clarke fading at fd·T 0.001 the default build is not clearly better
+  than the lean build. With its recommended setting it lost 74 of 400
+  bursts against 76, a difference of 0.005 where 0.055 counts as clear
+  (`make link-fade`). At fd·T 0.01 the recommended setting is clearly
+  better, but it still loses 62.5 % of the bursts. fol_fade holds its
+  estimate between pilot groups, which lie 36 symbols apart, while the fade
+  decorrelates in about 38 symbols at this spread. Interpolation between
+  the groups is a recorded deviation (architecture document, section
+  Deviations). The recommended settings were found for the default profile
+  (D = 32, P = 4) only.
 - `make load` and `make load-mixed` were measured before the single-port job
   queue and working banks and the loader change of fol_siso, and were not
   run again. The reduced load case in `make test` passes on the present RTL.
