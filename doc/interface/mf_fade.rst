@@ -265,9 +265,10 @@ follows the channel better, although g carries more noise. The table gives
 the setting to load for a Doppler spread fd·T (the largest Doppler shift
 times the symbol period) with the default profile of the register section
 (D = 32, P = 4). Each setting gave the lowest burst error rate on the model
-among those tried, all within the stability rules above, at K = 64 and a mean
-Eb/N0 of 15 dB in Clarke fading. The register values are listed with the
-front-end settings in the register section.
+among the settings tried with the slope off, at K = 64 and a mean Eb/N0 of
+15 dB in Clarke fading. Every setting tried met the stability rules above.
+The register values are listed with the front-end settings in the register
+section.
 
 .. list-table::
    :header-rows: 1
@@ -297,10 +298,9 @@ setting with the slope on failed more than one burst of 384 fewer than the
 table's setting, so the table leaves the slope off. The search ran before
 the two-stage acquisition was in place, and 128 of its bursts per spread are
 among those of ``make link-fade``. On 128 other bursts with the two-stage
-acquisition, the table's settings again came within a few bursts of their
-best neighbour. With ``fade_gain`` = 0
-only the two interior pilots of each group are used (see the strobe update
-above).
+acquisition, the table's settings again came within three failed bursts of
+the best setting tried. With ``fade_gain`` = 0 only the two interior pilots
+of each group are used (see the strobe update above).
 
 The burst error rates below were measured by ``make link-fade`` on the
 two-stage acquisition (hypothesis bank and lead verification), with 400
