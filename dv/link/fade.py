@@ -65,6 +65,8 @@ def main():
               "recommended setting, by more than twice the standard deviation of the difference", flush=True)
         for doppler in args.doppler or list(RECOMMENDED):
             recommended = RECOMMENDED.get(doppler, RESET)
+            if doppler not in RECOMMENDED:
+                print(f"  fd*T {doppler}: no recommended setting, the reset setting stands in", flush=True)
             runs = [("default", "reset", RESET), ("default", "recommended", recommended), ("lean", "", None)]
             results = {}
             for build, name, setting in runs:
