@@ -294,8 +294,8 @@ section.
 With Smax = 0, ``fade_shift`` is not used. The slope hardly helps at these
 spreads, because the stability rule keeps its gain so low that it does not
 settle within the five pilot groups of a K = 64 burst. In the search, no
-setting with the slope on failed more than one burst of 384 fewer than the
-table's setting, so the table leaves the slope off. The search ran before
+setting with the slope on failed more than one burst fewer than the table's
+setting on the same bursts, so the table leaves the slope off. The search ran before
 the two-stage acquisition was in place, and 128 of its bursts per spread are
 among those of ``make link-fade``. On 128 other bursts with the two-stage
 acquisition, the table's settings again came within three failed bursts of
@@ -338,10 +338,9 @@ ignores the pairing of the bursts, so the test leans toward a miss.
 
 At fd·T = 0.001 the fade changes little within a burst, so the carrier loop
 of the lean build follows it about as well as fol_fade does, and both builds
-lose about the same number of bursts. At fd·T = 0.01
-the fade decorrelates within about 38 symbols, close to the group spacing of
-36 symbols, and an estimate held from the last group is often far off by the
-end of the next. Interpolation between groups would track it better, but it
+lose about the same number of bursts. At fd·T = 0.01 the fade decorrelates
+within about 38 symbols, close to the group spacing of 36 symbols, and an
+estimate held from the last group is often far off by the end of the next. Interpolation between groups would track it better, but it
 needs the samples of every channel delayed by one group spacing, which the
 SRAM budget does not hold.
 
