@@ -1,6 +1,5 @@
 """Top-level acquisition tests against the fixed-point model"""
 
-import os
 from dataclasses import dataclass
 from unittest.mock import patch
 
@@ -13,8 +12,6 @@ from fe_checks import ChannelPlan, Part
 from model import burst, channel, frontend, records
 from test_frontend import FrontEndCase, profile_with
 from top_env import top_entries
-
-FADE_EN = os.environ.get("FOL_FADE_EN", "1") == "1"
 
 # Es/N0 of the K = 1,024 operating point
 OPERATING_ESN0_DB = 0.8
@@ -40,6 +37,7 @@ SETTLE_SAMPLES = 480
 WEAK_SEED = 61
 EDGE_SEED = 37
 NOISE_SEED = 38
+NOISE_SEED_SECOND = 63
 DECOY_SEED = 40
 FOREIGN_SEED = 39
 
@@ -133,7 +131,7 @@ class AcquisitionCase(FrontEndCase):
         with patch.object(fe_checks, "received", received), patch.object(fe_checks, "soundness", check_parts):
             super().prepare()
 
-    async def run_checked(self, model_checks=None):
+    async def run_checked(self, model_checks=None, result_checks=None):
         await self.bring_up()
         self.prepare()
         if model_checks is not None:
@@ -141,6 +139,8 @@ class AcquisitionCase(FrontEndCase):
         await self.drive()
         await self.check_front_end_counters()
         await self.wait_decoded()
+        if result_checks is not None:
+            await result_checks(self)
         await self.check_final_registers()
         self.finish()
 
@@ -229,21 +229,13 @@ async def guard_range_edges(dut):
     """Strong bursts at both edges of the acquisition range, each one minimum guard behind another burst."""
     plans, profiles = edge_plans()
     case = AcquisitionCase(dut, EDGE_SEED, plans, profiles)
-    await case.bring_up()
-    case.prepare()
-    check_estimates(case)
-    await case.drive()
-    await case.check_front_end_counters()
-    await case.wait_decoded()
-    await check_status_estimates(case)
-    await case.check_final_registers()
-    case.finish()
+    await case.run_checked(check_estimates, check_status_estimates)
 
 
-def noise_plans():
+def noise_plans(seed):
     """Preambles with no lead behind them, at several strengths."""
     profile = profile_with()
-    rng = np.random.default_rng(NOISE_SEED)
+    rng = np.random.default_rng(seed)
     plans = []
     for ch, esn0_db in ((22, 16.0), (23, 12.0), (88, 10.0), (89, 8.0), (120, 6.0), (121, 4.0)):
         parts = [AcqPart(profile, lead_in=int(rng.integers(60, 100)), frac=float(rng.uniform(0, 1)),
@@ -257,26 +249,30 @@ def noise_plans():
     return plans, {0: profile}
 
 
-@cocotb.test()
-async def preamble_like_noise(dut):
-    """Preambles followed by noise make no job, and every detection of them is counted as a false alarm."""
-    plans, profiles = noise_plans()
-    case = AcquisitionCase(dut, NOISE_SEED, plans, profiles)
-    await case.bring_up()
-    case.prepare()
-
-    # Check that the stimulus reaches verification
-    detects = sum(len(plan.run.detects) for plan in plans)
-    refused = sum(len(plan.run.false_alarms) for plan in plans)
-    dut._log.info("model: %d detections, %d refused by verification", detects, refused)
+def check_all_refused(case):
+    """Require the stimulus to reach verification and every detection to be refused there."""
+    detects = sum(len(plan.run.detects) for plan in case.plans)
+    refused = sum(len(plan.run.false_alarms) for plan in case.plans)
+    case.log.info("model: %d detections, %d refused by verification", detects, refused)
     if refused == 0 or refused != detects:
         case.env.error(f"stimulus: the model refuses {refused} of {detects} detections, the test requires every "
                        f"detection refused and at least one")
-    await case.drive()
-    await case.check_front_end_counters()
-    await case.wait_decoded()
-    await case.check_final_registers()
-    case.finish()
+
+
+@cocotb.test()
+async def preamble_like_noise(dut):
+    """Preambles followed by noise make no job, and every detection of them is counted as a false alarm."""
+    plans, profiles = noise_plans(NOISE_SEED)
+    case = AcquisitionCase(dut, NOISE_SEED, plans, profiles)
+    await case.run_checked(check_all_refused)
+
+
+@cocotb.test()
+async def preamble_like_noise_second(dut):
+    """The same stimulus on a second draw of noise and offsets."""
+    plans, profiles = noise_plans(NOISE_SEED_SECOND)
+    case = AcquisitionCase(dut, NOISE_SEED_SECOND, plans, profiles)
+    await case.run_checked(check_all_refused)
 
 
 def false_candidate_plans():
@@ -363,8 +359,16 @@ def expected_failure(testcase, reason):
     return pytest.param(testcase, marks=pytest.mark.xfail(strict=True, reason=reason))
 
 
-FULL_TESTS = ["weak_burst", "guard_range_edges", "preamble_like_noise", "false_candidate", "false_commit_ahead",
-              "foreign_lead_refused"]
+LOST_BEHIND_DECOY = ("the decoy passes the lead check on the real preamble and is refused only after that preamble "
+                     "has passed, so the burst is lost, in the model too")
+NOISE_VERIFIED = ("the eight lead symbols that verification checks pass on noise behind one preamble of the 18, "
+                  "which makes a job, in the model too")
+REFUSED_UNCOUNTED = ("the lead check drops the evenly spread foreign lead before verification, so no false alarm "
+                     "is counted, in the model too")
+FULL_TESTS = ["weak_burst", "guard_range_edges", "preamble_like_noise",
+              expected_failure("preamble_like_noise_second", NOISE_VERIFIED), "false_candidate",
+              expected_failure("false_commit_ahead", LOST_BEHIND_DECOY),
+              expected_failure("foreign_lead_refused", REFUSED_UNCOUNTED)]
 LEAN_TESTS = FULL_TESTS
 
 

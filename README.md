@@ -133,8 +133,10 @@ whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
 for detection, verification, tracking, spilled LLRs and headers,
 `test_resets.py`, `test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
-range edges and Doppler rate), `dv/tests/load/` for the reduced load test and
-`dv/tests/model/` for the reference model itself. The reference model is in
+range edges and Doppler rate, `test_acquisition.py` for a burst at the
+operating point, bursts at the range edges one minimum guard behind another,
+preamble-like noise, decoy preambles and foreign leads), `dv/tests/load/` for
+the reduced load test and `dv/tests/model/` for the reference model itself. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
 and decoder, their batch versions and floating-point twins. The proofs are in
 `dv/formal/`, the assertions they share with simulation in `dv/sva/`, and the
@@ -198,6 +200,21 @@ meet the same budget when joined (`doc/layout.rst`).
   case at 14 dB and a burst of `axi_backpressure`. It also grew fol_acq by
   about 19 %, passed some leads of another pattern, and slipped about 2 % of
   the detected bursts.
+- Three top-level acquisition tests are strict expected failures in both
+  builds, because the model does the same as the RTL. In
+  `preamble_like_noise_second` the noise behind one of 18 preambles that
+  have no lead passes verification, and the block makes a job that fails
+  its CRC. The model made such a job in 13 of 48 runs of this stimulus
+  (seeds 40 to 63, both builds), because verification checks only the last
+  eight lead symbols. In `false_commit_ahead` a copy of the preamble at half
+  amplitude, 60 samples ahead of a burst at Es/N0 = 14 dB, passes the lead
+  check on the real preamble and fails verification only after that
+  preamble has passed, and the burst is lost. In `foreign_lead_refused` a
+  lead at Hamming distance 8 from the profile's, spread evenly over the 24
+  lead symbols, is dropped by the lead check at Es/N0 = 20 dB before
+  verification, so no job is made but no false alarm is counted either. The
+  same distance spread over the second half of the lead is refused by
+  verification and counted.
 - The looser lead-check factor of 6, kept to reject a noise candidate of the
   reduced load case, drops more real bursts near Es/N0 = 0 dB than the
   factor of 4 did (review row AL4). After a missed burst, false alarms in its
