@@ -319,22 +319,29 @@ def foreign_lead(profile, positions):
     return profile.lead_pat ^ mask
 
 
-# Lead symbols flipped for the foreign leads: evenly over the whole lead,
-# and spread over its second half
-FOREIGN_EVEN = [round((n + 0.5) * 24 / LEAD_DISTANCE) for n in range(LEAD_DISTANCE)]
-FOREIGN_LATE = [2, 6, 9, 13, 16, 18, 20, 22][:LEAD_DISTANCE]
+def spread(count, first, last):
+    """count positions spread evenly over first to last."""
+    width = last - first + 1
+    return [first + int((n + 0.5) * width / count) for n in range(count)]
+
+
+# Lead symbols flipped for the foreign leads, evenly over the verified lead
+# symbols and as one block at their start. The first five lead symbols are
+# left alone because verification does not check them.
+FOREIGN_EVEN = spread(LEAD_DISTANCE, 5, 23)
+FOREIGN_BLOCK = list(range(5, 5 + LEAD_DISTANCE))
 
 
 def foreign_plans():
     own = profile_with()
     even = profile_with(lead_pat=foreign_lead(own, FOREIGN_EVEN))
-    late = profile_with(lead_pat=foreign_lead(own, FOREIGN_LATE))
+    block = profile_with(lead_pat=foreign_lead(own, FOREIGN_BLOCK))
     return [
         ChannelPlan(70, [AcqPart(even, lead_in=90, frac=0.4, phase=1.0, freq=0.005, esn0_db=20.0, tail=120,
                                  jobs=0, refused=1)]),
         ChannelPlan(71, [AcqPart(even, lead_in=85, frac=0.1, phase=-2.0, freq=-0.009, esn0_db=20.0)],
                     profile_index=2),
-        ChannelPlan(72, [AcqPart(late, lead_in=95, frac=0.7, phase=2.6, freq=0.014, esn0_db=20.0, tail=120,
+        ChannelPlan(72, [AcqPart(block, lead_in=95, frac=0.7, phase=2.6, freq=0.014, esn0_db=20.0, tail=120,
                                  jobs=0, refused=1)]),
     ], {0: own, 2: even}
 
@@ -363,12 +370,12 @@ LOST_BEHIND_DECOY = ("the decoy passes the lead check on the real preamble and i
                      "has passed, so the burst is lost, in the model too")
 NOISE_VERIFIED = ("the eight lead symbols that verification checks pass on noise behind one preamble of the 18, "
                   "which makes a job, in the model too")
-REFUSED_UNCOUNTED = ("the lead check drops the evenly spread foreign lead before verification, so no false alarm "
-                     "is counted, in the model too")
+FOREIGN_PASSED = ("the lead check drops the evenly spread foreign lead before verification, uncounted, and the "
+                  "block of flips passes both checks and makes a job, in the model too")
 FULL_TESTS = ["weak_burst", "guard_range_edges", "preamble_like_noise",
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED), "false_candidate",
               expected_failure("false_commit_ahead", LOST_BEHIND_DECOY),
-              expected_failure("foreign_lead_refused", REFUSED_UNCOUNTED)]
+              expected_failure("foreign_lead_refused", FOREIGN_PASSED)]
 LEAN_TESTS = FULL_TESTS
 
 
