@@ -280,20 +280,29 @@ def false_candidate_plans():
     return [
         ChannelPlan(80, [AcqPart(profile, lead_in=280, frac=0.4, phase=1.0, freq=0.005, esn0_db=14.0,
                                  decoy_ahead=140, decoy_phase=2.0, refused=1)]),
+    ], {0: profile}
+
+
+@cocotb.test()
+async def false_candidate(dut):
+    """A copy of the preamble 140 samples ahead of a burst is refused by verification, and the burst decoded."""
+    plans, profiles = false_candidate_plans()
+    case = AcquisitionCase(dut, DECOY_SEED, plans, profiles)
+    await case.run_checked()
+
+
+def near_candidate_plans():
+    profile = profile_with()
+    return [
         ChannelPlan(81, [AcqPart(profile, lead_in=250, frac=0.1, phase=-0.7, freq=-0.012, esn0_db=14.0,
                                  decoy_ahead=30, decoy_phase=-2.5)]),
     ], {0: profile}
 
 
 @cocotb.test()
-async def false_candidate(dut):
-    """A weaker copy of the preamble ahead of a burst is dropped and the burst decoded.
-
-    On channel 80 the decoy comes 140 samples early and must be refused by
-    verification. On channel 81 it comes 30 samples early, while the real
-    preamble is still arriving.
-    """
-    plans, profiles = false_candidate_plans()
+async def false_candidate_near(dut):
+    """A copy of the preamble 30 samples ahead of a burst, while the real preamble arrives, costs no burst."""
+    plans, profiles = near_candidate_plans()
     case = AcquisitionCase(dut, DECOY_SEED, plans, profiles)
     await case.run_checked()
 
@@ -374,6 +383,7 @@ FOREIGN_PASSED = ("the lead check drops the evenly spread foreign lead before ve
                   "block of flips passes both checks and makes a job, in the model too")
 FULL_TESTS = ["weak_burst", "guard_range_edges", "preamble_like_noise",
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED), "false_candidate",
+              "false_candidate_near",
               expected_failure("false_commit_ahead", LOST_BEHIND_DECOY),
               expected_failure("foreign_lead_refused", FOREIGN_PASSED)]
 LEAN_TESTS = FULL_TESTS
