@@ -10,7 +10,7 @@ import pytest
 import fe_checks
 from fe_checks import ChannelPlan, Part
 from model import burst, channel, frontend, records
-from test_frontend import FrontEndCase, profile_with
+from test_frontend import FADE_EN, FrontEndCase, profile_with
 from top_env import top_entries
 
 # Es/N0 of the K = 1,024 operating point
@@ -25,10 +25,14 @@ FREQ_TOLERANCE = 0.001
 # Header freq unit, 2^-20 cycle per sample at two samples per symbol
 FREQ_LSB_PER_CYCLE = 2 ** 20 / fe_checks.SPS
 
-# Hamming distance between the profile's lead and the foreign lead that
-# verification must refuse. It is a parameter of the test because the
-# distance that verification separates is the specification's to state.
-LEAD_DISTANCE = 8
+# Lead symbols that verification checks at LEAD_LEN = 24, and the least
+# Hamming distance over them that it refuses at the reset τ of 77
+VERIFIED_LEAD = range(5, 24)
+VERIFY_TAU = 77
+LEAD_DISTANCE = len(VERIFIED_LEAD) * (256 - VERIFY_TAU) // 512 + 1
+
+# Lead symbols that the default build's fade estimate can invert together
+FADE_INVERTED_LEAD = range(12, 24)
 
 # Noise after the last preamble, longer than a whole K = 64 burst
 SETTLE_SAMPLES = 480
@@ -334,11 +338,20 @@ def spread(count, first, last):
     return [first + int((n + 0.5) * width / count) for n in range(count)]
 
 
+def lead_distance(own, other):
+    """Distance H of two lead patterns over the verified symbols, as the build's verification sees it."""
+    flips = own ^ other
+    plain = sum((flips >> n) & 1 for n in VERIFIED_LEAD)
+    if not FADE_EN:
+        return plain
+    inverted = sum(((flips >> n) & 1) ^ (n in FADE_INVERTED_LEAD) for n in VERIFIED_LEAD)
+    return min(plain, inverted)
+
+
 # Lead symbols flipped for the foreign leads, evenly over the verified lead
-# symbols and as one block at their start. The first five lead symbols are
-# left alone because verification does not check them.
-FOREIGN_EVEN = spread(LEAD_DISTANCE, 5, 23)
-FOREIGN_BLOCK = list(range(5, 5 + LEAD_DISTANCE))
+# symbols and as one block at their start
+FOREIGN_EVEN = spread(LEAD_DISTANCE, VERIFIED_LEAD[0], VERIFIED_LEAD[-1])
+FOREIGN_BLOCK = list(range(VERIFIED_LEAD[0], VERIFIED_LEAD[0] + LEAD_DISTANCE))
 
 
 def foreign_plans():
@@ -363,11 +376,19 @@ async def foreign_lead_refused(dut):
     decode it, which shows that the burst itself is sound.
     """
     plans, profiles = foreign_plans()
-    for plan in plans:
-        dut._log.info("ch %d: lead pattern %#08x on a channel of profile %d", plan.ch, plan.parts[0].profile.lead_pat,
-                      plan.profile_index)
     case = AcquisitionCase(dut, FOREIGN_SEED, plans, profiles)
-    await case.run_checked()
+
+    def check_distances(case):
+        for plan in plans:
+            own = profiles[plan.profile_index].lead_pat
+            sent = plan.parts[0].profile.lead_pat
+            distance = lead_distance(own, sent)
+            case.log.info("ch %d: lead %#08x on a channel of profile %d, distance %d", plan.ch, sent,
+                          plan.profile_index, distance)
+            if sent != own and distance != LEAD_DISTANCE:
+                case.env.error(f"stimulus: ch {plan.ch} lead lies at distance {distance}, not {LEAD_DISTANCE}")
+
+    await case.run_checked(check_distances)
 
 
 # pytest entry points
@@ -379,8 +400,8 @@ LOST_BEHIND_DECOY = ("the decoy passes the lead check on the real preamble and i
                      "has passed, so the burst is lost, in the model too")
 NOISE_VERIFIED = ("the eight lead symbols that verification checks pass on noise behind one preamble of the 18, "
                   "which makes a job, in the model too")
-FOREIGN_PASSED = ("the lead check drops the evenly spread foreign lead before verification, uncounted, and the "
-                  "block of flips passes both checks and makes a job, in the model too")
+FOREIGN_PASSED = ("the lead with lead symbols 5 to 11 flipped passes the lead check and the verification of the "
+                  "last eight lead symbols, and makes a job, in the model too")
 FULL_TESTS = ["weak_burst", "guard_range_edges", "preamble_like_noise",
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED), "false_candidate",
               "false_candidate_near",

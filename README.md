@@ -209,13 +209,12 @@ meet the same budget when joined (`doc/layout.rst`).
   eight lead symbols. In `false_commit_ahead` a copy of the preamble at half
   amplitude, 60 samples ahead of a burst at Es/N0 = 14 dB, passes the lead
   check on the real preamble and fails verification only after that
-  preamble has passed, and the burst is lost. In `foreign_lead_refused` two
-  leads at Hamming distance 8 from the profile's, at Es/N0 = 20 dB, are not
-  refused by verification. The one with its flips spread over lead symbols
-  5 to 23 is dropped by the lead check, so no job is made but no false alarm
-  is counted. The one with lead symbols 5 to 12 flipped passes the lead
-  check and verification, which sees only the last eight lead symbols, and
-  the burst of the other profile is decoded as a job of this channel.
+  preamble has passed, and the burst is lost. In `foreign_lead_refused` a
+  lead at Hamming distance 7 from the profile's, with lead symbols 5 to 11
+  flipped, passes the lead check at Es/N0 = 20 dB and then verification,
+  which sees only the last eight lead symbols, and the burst of the other
+  profile is decoded as a job of this channel. The same distance spread
+  evenly over lead symbols 5 to 23 is refused by verification and counted.
 - The looser lead-check factor of 6, kept to reject a noise candidate of the
   reduced load case, drops more real bursts near Es/N0 = 0 dB than the
   factor of 4 did (review row AL4). After a missed burst, false alarms in its
