@@ -25,14 +25,16 @@ FREQ_TOLERANCE = 0.001
 # Header freq unit, 2^-20 cycle per sample at two samples per symbol
 FREQ_LSB_PER_CYCLE = 2 ** 20 / fe_checks.SPS
 
-# Lead symbols that verification checks at LEAD_LEN = 24, and the least
-# Hamming distance over them that it refuses at the reset τ of 77
-VERIFIED_LEAD = range(5, 24)
-VERIFY_TAU = 77
+# Lead symbols that verification checks, and the least Hamming distance
+# over them that it refuses, floor(n·(256 − τ)/512) + 1 with τ from the
+# profile's verification threshold
+LEAD_LEN = burst.DEFAULT_PROFILE.lead_len
+VERIFIED_LEAD = range(5, LEAD_LEN)
+VERIFY_TAU = burst.DEFAULT_PROFILE.verify_thr >> 8
 LEAD_DISTANCE = len(VERIFIED_LEAD) * (256 - VERIFY_TAU) // 512 + 1
 
 # Lead symbols that the default build's fade estimate can invert together
-FADE_INVERTED_LEAD = range(12, 24)
+FADE_INVERTED_LEAD = range(LEAD_LEN - 12, LEAD_LEN)
 
 # Noise after the last preamble, longer than a whole K = 64 burst
 SETTLE_SAMPLES = 480
