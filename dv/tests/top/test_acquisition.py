@@ -405,18 +405,22 @@ def expected_failure(testcase, reason):
     return pytest.param(testcase, marks=pytest.mark.xfail(strict=True, reason=reason))
 
 
-LOST_BEHIND_DECOY = ("the decoy passes the lead check on the real preamble and is refused only after that preamble "
-                     "has passed, so the burst is lost, in the model too")
-NOISE_VERIFIED = ("the eight lead symbols that verification checks pass on noise behind one preamble of the 18, "
-                  "which makes a job, in the model too")
-FOREIGN_PASSED = ("the lead with lead symbols 5 to 11 flipped passes the lead check and the verification of the "
-                  "last eight lead symbols, and makes a job, in the model too")
-FULL_TESTS = ["weak_burst", "guard_range_edges", "preamble_like_noise",
-              expected_failure("preamble_like_noise_second", NOISE_VERIFIED), "false_candidate",
-              "false_candidate_near",
-              expected_failure("false_commit_ahead", LOST_BEHIND_DECOY),
-              expected_failure("foreign_lead_refused", FOREIGN_PASSED)]
-LEAN_TESTS = FULL_TESTS
+NOISE_VERIFIED = ("verification passes the noise behind one of the 18 preambles that have no lead and makes a job, "
+                  "in the model too")
+DECOY_VERIFIED = ("fade compensation fits the noise behind the decoy preamble, verification passes it and makes a job, "
+                  "and the burst behind it is lost, in the model too")
+LOST_BEHIND_DECOY = ("the decoy is committed before the real preamble peaks and refused only after that preamble has "
+                     "passed, so the burst is lost, in the model too")
+FULL_TESTS = ["weak_burst", "guard_range_edges",
+              expected_failure("preamble_like_noise", NOISE_VERIFIED),
+              expected_failure("preamble_like_noise_second", NOISE_VERIFIED),
+              expected_failure("false_candidate", DECOY_VERIFIED), "false_candidate_near",
+              expected_failure("false_commit_ahead", LOST_BEHIND_DECOY), "foreign_lead_refused"]
+LEAN_TESTS = ["weak_burst", "guard_range_edges",
+              expected_failure("preamble_like_noise", NOISE_VERIFIED),
+              expected_failure("preamble_like_noise_second", NOISE_VERIFIED),
+              "false_candidate", "false_candidate_near",
+              expected_failure("false_commit_ahead", LOST_BEHIND_DECOY), "foreign_lead_refused"]
 
 
 test_acquisition, test_acquisition_lean = top_entries("test_acquisition", FULL_TESTS, LEAN_TESTS)

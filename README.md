@@ -200,21 +200,19 @@ meet the same budget when joined (`doc/layout.rst`).
   case at 14 dB and a burst of `axi_backpressure`. It also grew fol_acq by
   about 19 %, passed some leads of another pattern, and slipped about 2 % of
   the detected bursts.
-- Three top-level acquisition tests are strict expected failures in both
-  builds, because the model does the same as the RTL. In
-  `preamble_like_noise_second` the noise behind one of 18 preambles that
-  have no lead passes verification, and the block makes a job that fails
-  its CRC. The model made such a job in 13 of 48 runs of this stimulus
-  (seeds 40 to 63, both builds), because verification checks only the last
-  eight lead symbols. In `false_commit_ahead` a copy of the preamble at half
-  amplitude, 60 samples ahead of a burst at Es/N0 = 14 dB, passes the lead
-  check on the real preamble and fails verification only after that
-  preamble has passed, and the burst is lost. In `foreign_lead_refused` a
-  lead at Hamming distance 7 from the profile's, with lead symbols 5 to 11
-  flipped, passes the lead check at Es/N0 = 20 dB and then verification,
-  which sees only the last eight lead symbols, and the burst of the other
-  profile is decoded as a job of this channel. The same distance spread
-  evenly over lead symbols 5 to 23 is refused by verification and counted.
+- Four top-level acquisition tests in `test_acquisition.py` are strict
+  expected failures, because the model gives the same outcome.
+  `preamble_like_noise` and `preamble_like_noise_second` (both builds) send
+  18 preambles that have no lead, and verification passes the noise behind
+  one of them, which makes a job that fails its CRC. Over seeds 40 to 63 of
+  this stimulus the model made 28 such jobs from 830 detections in the two
+  builds, within the 5 % of noise commits that verify in the detection
+  budget. In `false_candidate` (default build only) the same happens to a
+  copy of the preamble at half amplitude 140 samples ahead of a burst at
+  Es/N0 = 14 dB, and the burst behind it is lost. In `false_commit_ahead`
+  (both builds) such a copy 60 samples ahead is committed before the real
+  preamble peaks and refused only after that preamble has passed, so the
+  burst is lost.
 - The looser lead-check factor of 6, kept to reject a noise candidate of the
   reduced load case, drops more real bursts near Es/N0 = 0 dB than the
   factor of 4 did (review row AL4). After a missed burst, false alarms in its
