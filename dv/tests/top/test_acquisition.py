@@ -42,6 +42,10 @@ SETTLE_SAMPLES = 480
 # Samples from a detection to its verification, with margin
 UNVERIFIED_SAMPLES = 100
 
+# Input amplitude of a burst at the operating point when a burst 19.2 dB
+# stronger shares its noise, so that the strong one stays inside 12 bits
+WEAK_LEVEL = 180.0
+
 # Seeds of the stimuli, each checked against the model in both builds
 WEAK_SEED = 61
 EDGE_SEED = 37
@@ -59,7 +63,8 @@ class AcqPart(Part):
     number of its detections that verification must drop (None when any
     number will do). The decoy is the burst's own preamble alone,
     decoy_ahead samples early at decoy_gain of the burst's amplitude, and
-    must fit in the lead-in.
+    must fit in the lead-in. gain_db raises the signal above the noise of
+    esn0_db, and level is the input amplitude of unit signal.
     """
 
     jobs: int = 1
@@ -67,6 +72,8 @@ class AcqPart(Part):
     decoy_ahead: float = None
     decoy_gain: float = 0.5
     decoy_phase: float = 0.0
+    gain_db: float = 0.0
+    level: float = fe_checks.LEVEL
 
     @property
     def begin(self):
@@ -79,17 +86,18 @@ def carried(bst, t, phase, freq, symbols):
     return signal
 
 
-def received(part, rng, level=fe_checks.LEVEL):
+def received(part, rng):
     """12-bit I and Q of one part with its decoy, noise over every sample."""
     bst = part.tx
     symbols = len(bst.alpha) if part.cut_after is None else part.cut_after
     length = part.lead_in + fe_checks.SPS * symbols + part.tail
     t = (np.arange(length) - part.lead_in - part.frac) / fe_checks.SPS
     signal = carried(bst, t, part.phase, part.freq, symbols)
-    if getattr(part, "decoy_ahead", None) is not None:
+    if part.decoy_ahead is not None:
         early = t + part.decoy_ahead / fe_checks.SPS
         signal = signal + part.decoy_gain * carried(bst, early, part.decoy_phase, part.freq, burst.PREAMBLE_LEN)
-    return burst.quantize_iq(channel.awgn(signal, part.esn0_db, rng), level)
+    signal = signal * 10 ** (part.gain_db / 20)
+    return burst.quantize_iq(channel.awgn(signal, part.esn0_db, rng), part.level)
 
 
 def owner_of(plan, sample):
@@ -239,6 +247,51 @@ async def guard_range_edges(dut):
     plans, profiles = edge_plans()
     case = AcquisitionCase(dut, EDGE_SEED, plans, profiles)
     await case.run_checked(check_estimates, check_status_estimates)
+
+
+def refused_then_edge_plans():
+    own = profile_with()
+    foreign = profile_with(lead_pat=foreign_lead(own, FOREIGN_EVEN))
+    return [
+        ChannelPlan(52, [AcqPart(foreign, lead_in=80, frac=0.2, phase=0.3, freq=0.004, esn0_db=20.0, tail=0,
+                                 jobs=0, refused=1),
+                         AcqPart(own, lead_in=0, phase=1.7, freq=ACQ_RANGE, esn0_db=20.0)]),
+        ChannelPlan(53, [AcqPart(foreign, lead_in=90, frac=0.6, phase=-1.1, freq=-0.007, esn0_db=20.0, tail=0,
+                                 jobs=0, refused=1),
+                         AcqPart(own, lead_in=0, phase=-2.8, freq=-ACQ_RANGE, esn0_db=20.0)]),
+    ], {0: own}
+
+
+@cocotb.test()
+async def refused_then_edge(dut):
+    """A burst at each range edge one minimum guard behind a strong burst that verification refuses.
+
+    The search runs over the data of the refused burst, so its level must
+    not make the next preamble commit early.
+    """
+    plans, profiles = refused_then_edge_plans()
+    case = AcquisitionCase(dut, EDGE_SEED, plans, profiles)
+    await case.run_checked(check_estimates, check_status_estimates)
+
+
+def weak_behind_strong_plans():
+    profile = profile_with()
+    strong = {"esn0_db": OPERATING_ESN0_DB, "gain_db": 20.0 - OPERATING_ESN0_DB, "level": WEAK_LEVEL, "tail": 0}
+    weak = {"esn0_db": OPERATING_ESN0_DB, "level": WEAK_LEVEL, "lead_in": 0}
+    return [
+        ChannelPlan(54, [AcqPart(profile, lead_in=80, frac=0.5, phase=0.2, freq=0.003, **strong),
+                         AcqPart(profile, phase=2.1, freq=-0.006, **weak)]),
+        ChannelPlan(55, [AcqPart(profile, lead_in=85, frac=0.1, phase=-0.9, freq=-0.004, **strong),
+                         AcqPart(profile, phase=-0.5, freq=ACQ_RANGE, **weak)]),
+    ], {0: profile}
+
+
+@cocotb.test()
+async def weak_behind_strong(dut):
+    """A burst at the operating point one minimum guard behind a burst 19.2 dB stronger, in the same noise."""
+    plans, profiles = weak_behind_strong_plans()
+    case = AcquisitionCase(dut, WEAK_SEED, plans, profiles)
+    await case.run_checked()
 
 
 def noise_plans(seed):
@@ -411,12 +464,16 @@ DECOY_VERIFIED = ("fade compensation fits the noise behind the decoy preamble, v
                   "and the burst behind it is lost, in the model too")
 LOST_BEHIND_DECOY = ("the decoy is committed before the real preamble peaks and refused only after that preamble has "
                      "passed, so the burst is lost, in the model too")
-FULL_TESTS = ["weak_burst", "guard_range_edges",
+EARLY_ON_TAIL = ("the search over the data of the refused burst commits on its tail, ahead of the next preamble, "
+                 "and is refused after that preamble has passed, so the burst is lost, in the model too")
+FULL_TESTS = ["weak_burst", "guard_range_edges", expected_failure("refused_then_edge", EARLY_ON_TAIL),
+              "weak_behind_strong",
               expected_failure("preamble_like_noise", NOISE_VERIFIED),
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED),
               expected_failure("false_candidate", DECOY_VERIFIED), "false_candidate_near",
               expected_failure("false_commit_ahead", LOST_BEHIND_DECOY), "foreign_lead_refused"]
-LEAN_TESTS = ["weak_burst", "guard_range_edges",
+LEAN_TESTS = ["weak_burst", "guard_range_edges", expected_failure("refused_then_edge", EARLY_ON_TAIL),
+              "weak_behind_strong",
               expected_failure("preamble_like_noise", NOISE_VERIFIED),
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED),
               "false_candidate", "false_candidate_near",

@@ -133,10 +133,11 @@ whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
 for detection, verification, tracking, spilled LLRs and headers,
 `test_resets.py`, `test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
-range edges and Doppler rate, `test_acquisition.py` for a burst at the
-operating point, bursts at the range edges one minimum guard behind another,
-preamble-like noise, decoy preambles and foreign leads), `dv/tests/load/` for
-the reduced load test and `dv/tests/model/` for the reference model itself. The reference model is in
+range edges and Doppler rate, `test_acquisition.py` for bursts at the
+operating point, alone and behind a strong burst, bursts at the range edges
+one minimum guard behind a received or a refused burst, preamble-like noise,
+decoy preambles and foreign leads), `dv/tests/load/` for the reduced load
+test and `dv/tests/model/` for the reference model itself. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
 and decoder, their batch versions and floating-point twins. The proofs are in
 `dv/formal/`, the assertions they share with simulation in `dv/sva/`, and the
@@ -200,8 +201,12 @@ meet the same budget when joined (`doc/layout.rst`).
   case at 14 dB and a burst of `axi_backpressure`. It also grew fol_acq by
   about 19 %, passed some leads of another pattern, and slipped about 2 % of
   the detected bursts.
-- Four top-level acquisition tests in `test_acquisition.py` are strict
-  expected failures, because the model gives the same outcome.
+- Five top-level acquisition tests in `test_acquisition.py` are strict
+  expected failures, because the model gives the same outcome. In
+  `refused_then_edge` (both builds) a burst at Es/N0 = 20 dB with a lead at
+  the least refused distance is refused, the search then commits on the
+  tail of its data 43 samples before a burst at −0.02 cycle per symbol that
+  follows one minimum guard later, and that burst is lost.
   `preamble_like_noise` and `preamble_like_noise_second` (both builds) send
   18 preambles that have no lead, and verification passes the noise behind
   one of them, which makes a job that fails its CRC. Over seeds 40 to 63 of
