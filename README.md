@@ -137,7 +137,10 @@ for detection, verification, tracking, spilled LLRs and headers,
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
 range edges and Doppler rate, `test_ports.py` for every bit of the bus ports,
 `test_rings.py` for full rings, busy channels and channel resets in the spill
-and the queue, `test_reprofile.py` for a commit on the cycle a burst ends),
+and the queue, `test_reprofile.py` for a commit on the cycle a burst ends,
+`test_acquisition.py` for bursts at the operating point, alone and behind a
+strong burst, bursts at the range edges one minimum guard behind a received
+or a refused burst, preamble-like noise, decoy preambles and foreign leads),
 `dv/tests/load/` for the reduced load test and
 `dv/tests/model/` for the reference model itself. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
@@ -204,6 +207,23 @@ meet the same budget when joined (`doc/layout.rst`).
   case at 14 dB and a burst of `axi_backpressure`. It also grew fol_acq by
   about 19 %, passed some leads of another pattern, and slipped about 2 % of
   the detected bursts.
+- Five top-level acquisition tests in `test_acquisition.py` are strict
+  expected failures, because the model gives the same outcome. In
+  `refused_then_edge` (both builds) a burst at Es/N0 = 20 dB with a lead at
+  the least refused distance is refused, the search then commits on the
+  tail of its data 43 samples before a burst at −0.02 cycle per symbol that
+  follows one minimum guard later, and that burst is lost.
+  `preamble_like_noise` and `preamble_like_noise_second` (both builds) send
+  18 preambles that have no lead, and verification passes the noise behind
+  one of them, which makes a job that fails its CRC. Over seeds 40 to 63 of
+  this stimulus the model made 28 such jobs from 830 detections in the two
+  builds, within the 5 % of noise commits that verify in the detection
+  budget. In `false_candidate` (default build only) the same happens to a
+  copy of the preamble at half amplitude 140 samples ahead of a burst at
+  Es/N0 = 14 dB, and the burst behind it is lost. In `false_commit_ahead`
+  (both builds) such a copy 60 samples ahead is committed before the real
+  preamble peaks and refused only after that preamble has passed, so the
+  burst is lost.
 - The looser lead-check factor of 6, kept to reject a noise candidate of the
   reduced load case, drops more real bursts near Es/N0 = 0 dB than the
   factor of 4 did (review row AL4). After a missed burst, false alarms in its
