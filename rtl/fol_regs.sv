@@ -366,7 +366,7 @@ module fol_regs
     rw_reset.ring_size = RING_SIZE_W'(1);
     rw_reset.comp_log2 = COMP_LOG2_W'(1);
     rw_reset.shadow    = PROF_DEFAULT;
-    rw_reset.acq_thr          = 16'd72;
+    rw_reset.acq_thr          = 16'd49;
     rw_reset.noise_shift      = 4'd8;
     rw_reset.carrier_kp       = 4'd4;
     rw_reset.carrier_ki       = 4'd10;

@@ -129,7 +129,7 @@ package fol_regs_pkg;
       f1: QPP_W'(101),
       f2: QPP_W'(42),
       iter_limit: ITER_W'(6),
-      verify_thr: 16'h8000
+      verify_thr: 16'h4000
   };
 
   // Completion entry flag inside comp_entry_t.reserved_flags

@@ -14,7 +14,7 @@ DEFAULT = {
     "f1": 101,
     "f2": 42,
     "iter_limit": 6,
-    "verify_thr": 0x8000,
+    "verify_thr": 0x4000,
 }
 
 WIDTHS = {
