@@ -11,7 +11,7 @@ from top_env import DEFAULT_MAXSTAR, Job, front_end_config, model_spills, top_en
 FRAME = 240
 HIGH_ESN0_DB = 14.0
 LOW_ESN0_DB = 2.0
-SEARCH_SEEDS = range(200, 240)
+SEARCH_SEEDS = range(200, 400)
 SEARCH_LIMIT = 8
 
 EARLY_FLAG = 1 << records.STS_FLAG_EARLY_STOP
