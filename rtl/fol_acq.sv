@@ -30,23 +30,29 @@ module fol_acq
   localparam int STRONG_W = XD_W + 4;
   localparam int ML_W = ACQ_METRIC_W + SQ_W + ACQ_STRONG_SHIFT;
   localparam int STEP_W = 8;
+  localparam int MUL_A_W = ACQ_X_W;
+  localparam int MUL_B_W = ACQ_METRIC_W;
+  localparam int MUL_W = MUL_A_W + MUL_B_W;
 
   // Slot schedule
-  localparam logic [CYC_W-1:0] CYC_SQUARES = CYC_W'(1);
+  localparam logic [CYC_W-1:0] CYC_LEVEL_SQ = CYC_W'(1);
+  localparam logic [CYC_W-1:0] CYC_FLOOR_SQ = CYC_W'(2);
   localparam logic [CYC_W-1:0] CYC_CORR_FIRST = CYC_W'(1);
   localparam logic [CYC_W-1:0] CYC_CORR_LAST = CYC_W'(8);
-  localparam logic [CYC_W-1:0] CYC_STRONG_DIFF = CYC_W'(2);
+  localparam logic [CYC_W-1:0] CYC_STRONG_DIFF = CYC_W'(3);
   localparam logic [CYC_W-1:0] CYC_COMMIT_FREQ = CYC_W'(7);
   localparam logic [CYC_W-1:0] CYC_COMMIT_CARRY = CYC_W'(8);
   localparam logic [CYC_W-1:0] CYC_SUMS = CYC_W'(9);
+  localparam logic [CYC_W-1:0] CYC_ZERO_POWER = CYC_W'(10);
   localparam logic [CYC_W-1:0] CYC_BANK_FIRST = CYC_W'(10);
   localparam logic [CYC_W-1:0] CYC_BANK_LAST = CYC_W'(13);
   localparam logic [CYC_W-1:0] CYC_POWER_FIRST = CYC_W'(11);
   localparam logic [CYC_W-1:0] CYC_POWER_LAST = CYC_W'(14);
-  localparam logic [CYC_W-1:0] CYC_XD_LOW = CYC_W'(10);
-  localparam logic [CYC_W-1:0] CYC_XD_HIGH = CYC_W'(11);
-  localparam logic [CYC_W-1:0] CYC_XD_SUM = CYC_W'(12);
-  localparam logic [CYC_W-1:0] CYC_XD_SCALE = CYC_W'(13);
+  localparam logic [CYC_W-1:0] CYC_THR = CYC_W'(10);
+  localparam logic [CYC_W-1:0] CYC_XD_LOW = CYC_W'(11);
+  localparam logic [CYC_W-1:0] CYC_XD_HIGH = CYC_W'(12);
+  localparam logic [CYC_W-1:0] CYC_XD_SUM = CYC_W'(13);
+  localparam logic [CYC_W-1:0] CYC_XD_SCALE = CYC_W'(14);
   localparam logic [CYC_W-1:0] CYC_BEST = CYC_W'(15);
   localparam logic [CYC_W-1:0] CYC_PHASE = CYC_W'(16);
   localparam logic [CYC_W-1:0] CYC_TEST = CYC_W'(16);
@@ -110,10 +116,11 @@ module fol_acq
     end
   endfunction
 
-  // Return the value of a 2-bit code
-  function automatic logic signed [LANE_W-1:0] code_value(input logic sign, input logic big);
-    logic signed [LANE_W-1:0] value;
-    value = big ? LANE_W'(3) : LANE_W'(1);
+  // Return a reference sample times a 2-bit code
+  function automatic logic signed [ACQ_CORR_W-1:0] code_product(input logic signed [LANE_W-1:0] r,
+                                                                input logic sign, input logic big);
+    logic signed [ACQ_CORR_W-1:0] value;
+    value = big ? ACQ_CORR_W'(r) + (ACQ_CORR_W'(r) <<< 1) : ACQ_CORR_W'(r);
     return sign ? -value : value;
   endfunction
 
@@ -223,7 +230,7 @@ module fol_acq
   end
 
   // ---------------------------------------------------------------------------
-  // Cycles 1 and 2: history energy, level and floor squares, floor level
+  // Cycles 1 to 3: history energy, level and floor squares, floor level
   // ---------------------------------------------------------------------------
 
   logic [ACQ_LEVEL_W-1:0] level_new;
@@ -235,6 +242,7 @@ module fol_acq
   square_t strong_diff_r;
   logic signed [ACQ_NOISE_W+1:0] floor_delta;
   logic [ACQ_NOISE_W-1:0] noise_new_r;
+  logic [MUL_W-1:0] mul_prod;
 
   assign level_new   = lx_new_r[LX_W-1:ACQ_LEVEL_FRAC_W];
   assign floor_level = noise_in_r[ACQ_NOISE_W-1:ACQ_NOISE_FRAC_W];
@@ -262,13 +270,15 @@ module fol_acq
       strong_diff_r <= '0;
       noise_new_r   <= '0;
     end else begin
-      if (cyc_r == CYC_SQUARES) begin
+      if (cyc_r == CYC_LEVEL_SQ) begin
         big_count_r <= big_count;
-        level_sq_r <= square_t'(level_new) * square_t'(level_new);
-        floor_sq_r <= square_t'(floor_level) * square_t'(floor_level);
+        level_sq_r <= mul_prod[SQ_W-1:0];
         noise_new_r <= floor_run_r ? ACQ_NOISE_W'($signed(
             {2'b00, noise_in_r}
         ) + (floor_delta >>> floor_shift_r)) : noise_in_r;
+      end
+      if (cyc_r == CYC_FLOOR_SQ) begin
+        floor_sq_r <= mul_prod[SQ_W-1:0];
       end
       if (cyc_r == CYC_STRONG_DIFF) begin
         strong_diff_r <= (level_sq_r > floor_sq_r) ? level_sq_r - floor_sq_r : '0;
@@ -296,8 +306,6 @@ module fol_acq
     int unsigned k;
     logic signed [LANE_W-1:0] r_re;
     logic signed [LANE_W-1:0] r_im;
-    logic signed [LANE_W-1:0] q_re;
-    logic signed [LANE_W-1:0] q_im;
     acq_code_t code;
     lane_re = '0;
     lane_im = '0;
@@ -307,10 +315,10 @@ module fol_acq
       code = view_r.hist[ACQ_HIST-1-k];
       r_re = LANE_W'($signed(i_cfg.acq_ref[k][0]));
       r_im = LANE_W'($signed(i_cfg.acq_ref[k][1]));
-      q_re = code_value(code.i_sign, code.i_big);
-      q_im = code_value(code.q_sign, code.q_big);
-      lane_re = lane_re + ACQ_CORR_W'(r_re * q_re + r_im * q_im);
-      lane_im = lane_im + ACQ_CORR_W'(r_re * q_im - r_im * q_re);
+      lane_re = lane_re + code_product(r_re, code.i_sign, code.i_big) +
+          code_product(r_im, code.q_sign, code.q_big);
+      lane_im = lane_im + code_product(r_re, code.q_sign, code.q_big) -
+          code_product(r_im, code.i_sign, code.i_big);
       lane_energy = lane_energy + ACQ_REF_ENERGY_W'(r_re * r_re + r_im * r_im);
     end
   end
@@ -358,21 +366,35 @@ module fol_acq
   sum_t g_im_r;
   logic [ACQ_X_W-1:0] x_r;
   logic [ACQ_HIST_ENERGY_W-1:0] hist_energy;
+  sum_t a_re;
+  sum_t a_im;
+  sum_t e_re;
+  sum_t e_im;
+  acq_vq_t zero_re_r;
+  acq_vq_t zero_im_r;
 
   // E_q is 2 per entry plus 8 per magnitude bit
   assign hist_energy = ACQ_HIST_ENERGY_W'(2 * ACQ_HIST) + (ACQ_HIST_ENERGY_W'(big_count_r) << 3);
 
+  assign a_re = ACQ_SUM_W'(seg_re_r[0]) + ACQ_SUM_W'(seg_re_r[3]);
+  assign a_im = ACQ_SUM_W'(seg_im_r[0]) + ACQ_SUM_W'(seg_im_r[3]);
+  assign e_re = ACQ_SUM_W'(seg_re_r[1]) + ACQ_SUM_W'(seg_re_r[2]);
+  assign e_im = ACQ_SUM_W'(seg_im_r[1]) + ACQ_SUM_W'(seg_im_r[2]);
+
+  // Form Vq of h = 0 here, so the bank's own power stage can take it in cycle 10
   always_ff @(posedge i_clk) begin
     if (cyc_r == CYC_SUMS) begin
-      a_re_r <= ACQ_SUM_W'(seg_re_r[0]) + ACQ_SUM_W'(seg_re_r[3]);
-      a_im_r <= ACQ_SUM_W'(seg_im_r[0]) + ACQ_SUM_W'(seg_im_r[3]);
+      a_re_r <= a_re;
+      a_im_r <= a_im;
       b_re_r <= ACQ_SUM_W'(seg_re_r[0]) - ACQ_SUM_W'(seg_re_r[3]);
       b_im_r <= ACQ_SUM_W'(seg_im_r[0]) - ACQ_SUM_W'(seg_im_r[3]);
-      e_re_r <= ACQ_SUM_W'(seg_re_r[1]) + ACQ_SUM_W'(seg_re_r[2]);
-      e_im_r <= ACQ_SUM_W'(seg_im_r[1]) + ACQ_SUM_W'(seg_im_r[2]);
+      e_re_r <= e_re;
+      e_im_r <= e_im;
+      zero_re_r <= ACQ_VQ_W'(a_re) + ACQ_VQ_W'(e_re);
+      zero_im_r <= ACQ_VQ_W'(a_im) + ACQ_VQ_W'(e_im);
       g_re_r <= ACQ_SUM_W'(seg_re_r[1]) - ACQ_SUM_W'(seg_re_r[2]);
       g_im_r <= ACQ_SUM_W'(seg_im_r[1]) - ACQ_SUM_W'(seg_im_r[2]);
-      x_r <= ACQ_X_W'(ref_energy_r) * ACQ_X_W'(hist_energy);
+      x_r <= mul_prod[ACQ_X_W-1:0];
     end
   end
 
@@ -417,8 +439,6 @@ module fol_acq
   wide_t common_im;
   wide_t turn_re;
   wide_t turn_im;
-  wide_t zero_re;
-  wide_t zero_im;
 
   assign bank_step = 3'(cyc_r - CYC_BANK_FIRST + 1'b1);
 
@@ -433,8 +453,6 @@ module fol_acq
   assign common_im = wide_t'(c3) * wide_t'(a_im_r) + wide_t'(c1) * wide_t'(e_im_r);
   assign turn_re   = wide_t'(s3) * wide_t'(b_im_r) + wide_t'(s1) * wide_t'(g_im_r);
   assign turn_im   = wide_t'(s3) * wide_t'(b_re_r) + wide_t'(s1) * wide_t'(g_re_r);
-  assign zero_re   = (wide_t'(a_re_r) + wide_t'(e_re_r)) <<< ACQ_BANK_SHIFT;
-  assign zero_im   = (wide_t'(a_im_r) + wide_t'(e_im_r)) <<< ACQ_BANK_SHIFT;
 
   // The parts of Vq fit in 14 bits, so the top bits of V are sign copies
   /* verilator lint_off UNUSEDSIGNAL */
@@ -447,8 +465,6 @@ module fol_acq
   acq_vq_t pos_im_r;
   acq_vq_t neg_re_r;
   acq_vq_t neg_im_r;
-  acq_vq_t zero_re_r;
-  acq_vq_t zero_im_r;
   logic [2:0] pair_r;
 
   always_ff @(posedge i_clk) begin
@@ -466,10 +482,6 @@ module fol_acq
       neg_re_r <= bank_round(common_re + turn_re);
       neg_im_r <= bank_round(common_im - turn_im);
     end
-    if (cyc_r == CYC_BANK_FIRST) begin
-      zero_re_r <= bank_round(zero_re);
-      zero_im_r <= bank_round(zero_im);
-    end
   end
 
   // Metric M_h = (Vq_re^2 + Vq_im^2) >> 11
@@ -483,10 +495,21 @@ module fol_acq
   acq_metric_t [ACQ_HYPS-1:0] metric_h_r;
   acq_vq_t [2*ACQ_HYP_MAX:0] v_re_h_r;
   acq_vq_t [2*ACQ_HYP_MAX:0] v_im_h_r;
+  acq_vq_t power_re;
+  acq_vq_t power_im;
+  acq_metric_t pos_metric;
+
+  // Square h = 0 in the idle cycle of the +h power stage
+  assign power_re   = (cyc_r == CYC_ZERO_POWER) ? zero_re_r : pos_re_r;
+  assign power_im   = (cyc_r == CYC_ZERO_POWER) ? zero_im_r : pos_im_r;
+  assign pos_metric = bank_metric(power_re, power_im);
 
   always_ff @(posedge i_clk) begin
+    if (cyc_r == CYC_ZERO_POWER) begin
+      metric_h_r[ACQ_HYP_EDGE] <= pos_metric;
+    end
     if (cyc_r >= CYC_POWER_FIRST && cyc_r <= CYC_POWER_LAST) begin
-      metric_h_r[ACQ_HYP_EDGE+int'(pair_r)] <= bank_metric(pos_re_r, pos_im_r);
+      metric_h_r[ACQ_HYP_EDGE+int'(pair_r)] <= pos_metric;
       metric_h_r[ACQ_HYP_EDGE-int'(pair_r)] <= bank_metric(neg_re_r, neg_im_r);
       if (pair_r <= 3'(ACQ_HYP_MAX)) begin
         v_re_h_r[ACQ_HYP_MAX+int'(pair_r)] <= pos_re_r;
@@ -496,14 +519,13 @@ module fol_acq
       end
     end
     if (cyc_r == CYC_POWER_FIRST) begin
-      metric_h_r[ACQ_HYP_EDGE] <= bank_metric(zero_re_r, zero_im_r);
       v_re_h_r[ACQ_HYP_MAX] <= zero_re_r;
       v_im_h_r[ACQ_HYP_MAX] <= zero_im_r;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Cycles 10 to 13: threshold and strong-signal floor products
+  // Cycles 10 to 14: threshold and strong-signal floor products
   // ---------------------------------------------------------------------------
 
   logic [THR_W-1:0] thr_x_r;
@@ -514,12 +536,14 @@ module fol_acq
 
   // Split X (L^2 - F^2) over two cycles
   always_ff @(posedge i_clk) begin
+    if (cyc_r == CYC_THR) begin
+      thr_x_r <= THR_W'(mul_prod);
+    end
     if (cyc_r == CYC_XD_LOW) begin
-      thr_x_r  <= THR_W'(i_cfg.acq_thr[7:0]) * THR_W'(x_r);
-      xd_low_r <= XD_W'(x_r) * XD_W'(strong_diff_r[SQ_W/2-1:0]);
+      xd_low_r <= XD_W'(mul_prod);
     end
     if (cyc_r == CYC_XD_HIGH) begin
-      xd_high_r <= XD_W'(x_r) * XD_W'(strong_diff_r[SQ_W-1:SQ_W/2]);
+      xd_high_r <= XD_W'(mul_prod);
     end
     if (cyc_r == CYC_XD_SUM) begin
       xd_r <= xd_low_r + (xd_high_r << (SQ_W / 2));
@@ -567,6 +591,53 @@ module fol_acq
   end
 
   // ---------------------------------------------------------------------------
+  // Shared multiplier
+  // ---------------------------------------------------------------------------
+
+  // One unsigned multiplier serves every product of the statistic, one a
+  // cycle. Its operands must be stable registers by the cycle named here.
+  logic [MUL_A_W-1:0] mul_a;
+  logic [MUL_B_W-1:0] mul_b;
+
+  always_comb begin
+    mul_a = '0;
+    mul_b = '0;
+    case (cyc_r)
+      CYC_LEVEL_SQ: begin
+        mul_a = MUL_A_W'(level_new);
+        mul_b = MUL_B_W'(level_new);
+      end
+      CYC_FLOOR_SQ: begin
+        mul_a = MUL_A_W'(floor_level);
+        mul_b = MUL_B_W'(floor_level);
+      end
+      CYC_SUMS: begin
+        mul_a = MUL_A_W'(ref_energy_r);
+        mul_b = MUL_B_W'(hist_energy);
+      end
+      CYC_THR: begin
+        mul_a = x_r;
+        mul_b = MUL_B_W'(i_cfg.acq_thr[7:0]);
+      end
+      CYC_XD_LOW: begin
+        mul_a = x_r;
+        mul_b = MUL_B_W'(strong_diff_r[SQ_W/2-1:0]);
+      end
+      CYC_XD_HIGH: begin
+        mul_a = x_r;
+        mul_b = MUL_B_W'(strong_diff_r[SQ_W-1:SQ_W/2]);
+      end
+      CYC_TEST: begin
+        mul_a = MUL_A_W'(level_sq_r);
+        mul_b = metric_r;
+      end
+      default: ;
+    endcase
+  end
+
+  assign mul_prod = MUL_W'(mul_a) * MUL_W'(mul_b);
+
+  // ---------------------------------------------------------------------------
   // Cycles 16 and 17: threshold and floor tests
   // ---------------------------------------------------------------------------
 
@@ -582,7 +653,7 @@ module fol_acq
     end else begin
       if (cyc_r == CYC_TEST) begin
         thr_ok_r <= {metric_r, {ACQ_THR_SHIFT{1'b0}}} >= thr_x_r;
-        metric_level_r <= (ACQ_METRIC_W + SQ_W)'(metric_r) * (ACQ_METRIC_W + SQ_W)'(level_sq_r);
+        metric_level_r <= (ACQ_METRIC_W + SQ_W)'(mul_prod);
       end
       if (cyc_r == CYC_CROSS) begin
         cross_r <= warm_r && first_r && thr_ok_r &&
