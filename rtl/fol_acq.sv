@@ -26,13 +26,14 @@ module fol_acq
   localparam int WIDE_W = ACQ_BANK_W + 2;
   localparam int POWER_W = 2 * ACQ_VQ_W;
   localparam int THR_W = ACQ_METRIC_W + ACQ_THR_SHIFT;
-  localparam int XD_W = ACQ_X_W + SQ_W;
-  localparam int STRONG_W = XD_W + 4;
+  localparam int STRONG_DIFF_W = SQ_W + 4;
+  localparam int STRONG_PART_W = ACQ_X_W + STRONG_DIFF_W / 2;
+  localparam int STRONG_W = ACQ_X_W + STRONG_DIFF_W;
   localparam int ML_W = ACQ_METRIC_W + SQ_W + ACQ_STRONG_SHIFT;
   localparam int STEP_W = 8;
   localparam int MUL_A_W = ACQ_X_W;
   localparam int MUL_B_W = ACQ_METRIC_W;
-  localparam int MUL_W = MUL_A_W + MUL_B_W;
+  localparam int MUL_W = ACQ_METRIC_W + SQ_W;
 
   // Slot schedule
   localparam logic [CYC_W-1:0] CYC_LEVEL_SQ = CYC_W'(1);
@@ -40,6 +41,7 @@ module fol_acq
   localparam logic [CYC_W-1:0] CYC_CORR_FIRST = CYC_W'(1);
   localparam logic [CYC_W-1:0] CYC_CORR_LAST = CYC_W'(8);
   localparam logic [CYC_W-1:0] CYC_STRONG_DIFF = CYC_W'(3);
+  localparam logic [CYC_W-1:0] CYC_STRONG_SCALE = CYC_W'(4);
   localparam logic [CYC_W-1:0] CYC_COMMIT_FREQ = CYC_W'(7);
   localparam logic [CYC_W-1:0] CYC_COMMIT_CARRY = CYC_W'(8);
   localparam logic [CYC_W-1:0] CYC_SUMS = CYC_W'(9);
@@ -52,7 +54,6 @@ module fol_acq
   localparam logic [CYC_W-1:0] CYC_XD_LOW = CYC_W'(11);
   localparam logic [CYC_W-1:0] CYC_XD_HIGH = CYC_W'(12);
   localparam logic [CYC_W-1:0] CYC_XD_SUM = CYC_W'(13);
-  localparam logic [CYC_W-1:0] CYC_XD_SCALE = CYC_W'(14);
   localparam logic [CYC_W-1:0] CYC_BEST = CYC_W'(15);
   localparam logic [CYC_W-1:0] CYC_PHASE = CYC_W'(16);
   localparam logic [CYC_W-1:0] CYC_TEST = CYC_W'(16);
@@ -173,7 +174,7 @@ module fol_acq
   logic held_r;
   logic commit_r;
   logic [3:0] floor_shift_r;
-  acq_view_t view_r;
+  acq_code_t code_new_r;
   logic [LX_W-1:0] lx_new_r;
   logic [ACQ_NOISE_W-1:0] noise_in_r;
   logic [ACQ_AGE_W-1:0] age_r;
@@ -202,7 +203,7 @@ module fol_acq
       held_r <= 1'b0;
       commit_r <= 1'b0;
       floor_shift_r <= '0;
-      view_r <= '0;
+      code_new_r <= '0;
       lx_new_r <= '0;
       noise_in_r <= '0;
       age_r <= '0;
@@ -218,9 +219,7 @@ module fol_acq
       held_r <= view_in.cand_valid;
       commit_r <= commit;
       floor_shift_r <= (warm_new || i_cfg.noise_shift < fill_log) ? i_cfg.noise_shift : fill_log;
-      view_r <= view_in;
-      view_r.hist <= {view_in.hist[ACQ_HIST-2:0], code_new};
-      view_r.fill <= fill_new;
+      code_new_r <= code_new;
       lx_new_r <= lx_new;
       noise_in_r <= in_r.rec.common.noise;
       age_r <= age_new;
@@ -229,8 +228,17 @@ module fol_acq
     end
   end
 
+  // Rebuild the view from the slot input, which holds still for the whole slot
+  acq_view_t view_cur;
+
+  always_comb begin
+    view_cur = view_in;
+    view_cur.hist = {view_in.hist[ACQ_HIST-2:0], code_new_r};
+    view_cur.fill = fill_new;
+  end
+
   // ---------------------------------------------------------------------------
-  // Cycles 1 to 3: history energy, level and floor squares, floor level
+  // Cycles 1 to 4: history energy, level and floor squares, floor level
   // ---------------------------------------------------------------------------
 
   logic [ACQ_LEVEL_W-1:0] level_new;
@@ -239,7 +247,7 @@ module fol_acq
   logic [POP_W-1:0] big_count_r;
   square_t level_sq_r;
   square_t floor_sq_r;
-  square_t strong_diff_r;
+  logic [STRONG_DIFF_W-1:0] strong_diff_r;
   logic signed [ACQ_NOISE_W+1:0] floor_delta;
   logic [ACQ_NOISE_W-1:0] noise_new_r;
   logic [MUL_W-1:0] mul_prod;
@@ -251,7 +259,7 @@ module fol_acq
   always_comb begin
     big_count = '0;
     for (int j = 0; j < ACQ_HIST; j++) begin
-      big_count = big_count + POP_W'(view_r.hist[j].i_big) + POP_W'(view_r.hist[j].q_big);
+      big_count = big_count + POP_W'(view_cur.hist[j].i_big) + POP_W'(view_cur.hist[j].q_big);
     end
   end
 
@@ -281,7 +289,10 @@ module fol_acq
         floor_sq_r <= mul_prod[SQ_W-1:0];
       end
       if (cyc_r == CYC_STRONG_DIFF) begin
-        strong_diff_r <= (level_sq_r > floor_sq_r) ? level_sq_r - floor_sq_r : '0;
+        strong_diff_r <= (level_sq_r > floor_sq_r) ? STRONG_DIFF_W'(level_sq_r - floor_sq_r) : '0;
+      end
+      if (cyc_r == CYC_STRONG_SCALE) begin
+        strong_diff_r <= mul_prod[STRONG_DIFF_W-1:0];
       end
     end
   end
@@ -312,7 +323,7 @@ module fol_acq
     lane_energy = '0;
     for (int lane = 0; lane < ACQ_LANES; lane++) begin
       k = 8 * int'(corr_step) + lane;
-      code = view_r.hist[ACQ_HIST-1-k];
+      code = view_cur.hist[ACQ_HIST-1-k];
       r_re = LANE_W'($signed(i_cfg.acq_ref[k][0]));
       r_im = LANE_W'($signed(i_cfg.acq_ref[k][1]));
       lane_re = lane_re + code_product(r_re, code.i_sign, code.i_big) +
@@ -484,10 +495,26 @@ module fol_acq
     end
   end
 
+  // Square the magnitude bit by bit, each cross term once at double weight.
+  // This takes about half the partial products of a general multiplier.
+  function automatic logic [POWER_W-1:0] vq_square(input acq_vq_t value);
+    logic [ACQ_VQ_W-1:0] magnitude;
+    logic [ POWER_W-1:0] square;
+    magnitude = value[ACQ_VQ_W-1] ? ACQ_VQ_W'(-value) : ACQ_VQ_W'(value);
+    square = '0;
+    for (int i = 0; i < ACQ_VQ_W; i++) begin
+      square = square + (POWER_W'(magnitude[i]) << (2 * i));
+      for (int j = i + 1; j < ACQ_VQ_W; j++) begin
+        square = square + (POWER_W'(magnitude[i] & magnitude[j]) << (i + j + 1));
+      end
+    end
+    return square;
+  endfunction
+
   // Metric M_h = (Vq_re^2 + Vq_im^2) >> 11
   function automatic acq_metric_t bank_metric(input acq_vq_t v_re, input acq_vq_t v_im);
     logic [POWER_W-1:0] power;
-    power = POWER_W'(v_re * v_re) + POWER_W'(v_im * v_im);
+    power = vq_square(v_re) + vq_square(v_im);
     return ACQ_METRIC_W'(power >> ACQ_METRIC_SHIFT);
   endfunction
 
@@ -529,27 +556,23 @@ module fol_acq
   // ---------------------------------------------------------------------------
 
   logic [THR_W-1:0] thr_x_r;
-  logic [XD_W-1:0] xd_low_r;
-  logic [XD_W-1:0] xd_high_r;
-  logic [XD_W-1:0] xd_r;
+  logic [STRONG_PART_W-1:0] xd_low_r;
+  logic [STRONG_PART_W-1:0] xd_high_r;
   logic [STRONG_W-1:0] strong_rhs_r;
 
-  // Split X (L^2 - F^2) over two cycles
+  // Split 13 X (L^2 - F^2) over two cycles
   always_ff @(posedge i_clk) begin
     if (cyc_r == CYC_THR) begin
       thr_x_r <= THR_W'(mul_prod);
     end
     if (cyc_r == CYC_XD_LOW) begin
-      xd_low_r <= XD_W'(mul_prod);
+      xd_low_r <= STRONG_PART_W'(mul_prod);
     end
     if (cyc_r == CYC_XD_HIGH) begin
-      xd_high_r <= XD_W'(mul_prod);
+      xd_high_r <= STRONG_PART_W'(mul_prod);
     end
     if (cyc_r == CYC_XD_SUM) begin
-      xd_r <= xd_low_r + (xd_high_r << (SQ_W / 2));
-    end
-    if (cyc_r == CYC_XD_SCALE) begin
-      strong_rhs_r <= STRONG_W'(ACQ_STRONG) * STRONG_W'(xd_r);
+      strong_rhs_r <= STRONG_W'(xd_low_r) + (STRONG_W'(xd_high_r) << (STRONG_DIFF_W / 2));
     end
   end
 
@@ -611,6 +634,10 @@ module fol_acq
         mul_a = MUL_A_W'(floor_level);
         mul_b = MUL_B_W'(floor_level);
       end
+      CYC_STRONG_SCALE: begin
+        mul_a = MUL_A_W'(strong_diff_r);
+        mul_b = MUL_B_W'(ACQ_STRONG);
+      end
       CYC_SUMS: begin
         mul_a = MUL_A_W'(ref_energy_r);
         mul_b = MUL_B_W'(hist_energy);
@@ -621,11 +648,11 @@ module fol_acq
       end
       CYC_XD_LOW: begin
         mul_a = x_r;
-        mul_b = MUL_B_W'(strong_diff_r[SQ_W/2-1:0]);
+        mul_b = MUL_B_W'(strong_diff_r[STRONG_DIFF_W/2-1:0]);
       end
       CYC_XD_HIGH: begin
         mul_a = x_r;
-        mul_b = MUL_B_W'(strong_diff_r[SQ_W-1:SQ_W/2]);
+        mul_b = MUL_B_W'(strong_diff_r[STRONG_DIFF_W-1:STRONG_DIFF_W/2]);
       end
       CYC_TEST: begin
         mul_a = MUL_A_W'(level_sq_r);
@@ -669,10 +696,10 @@ module fol_acq
   logic capture;
   acq_view_t view_next;
 
-  assign capture = full_r && cross_r && (!held_r || (metric_r > view_r.cand_metric));
+  assign capture = full_r && cross_r && (!held_r || (metric_r > view_cur.cand_metric));
 
   always_comb begin
-    view_next = view_r;
+    view_next = view_cur;
     view_next.marker = 1'b0;
     view_next.warm = warm_r;
     view_next.reserved = '0;
@@ -682,7 +709,7 @@ module fol_acq
       view_next.cand_valid = 1'b1;
       view_next.cand_age = '0;
       view_next.cand_metric = metric_r;
-      view_next.cand_minus = view_r.prev_metric;
+      view_next.cand_minus = view_cur.prev_metric;
       view_next.cand_plus = '0;
       view_next.cand_h = hyp_r;
       view_next.cand_lo = lo_r;
@@ -769,7 +796,7 @@ module fol_acq
   logic [NCO_PHASE_W-1:0] phase_r;
 
   assign freq_steps = (STEP_W'($signed(
-      {1'b0, view_r.cand_h}
+      {1'b0, view_cur.cand_h}
   )) - STEP_W'(ACQ_HYP_MAX)) * STEP_W'(32) + STEP_W'(delta_f);
 
   always_ff @(posedge i_clk) begin
