@@ -613,6 +613,95 @@ of cells and 648.4 µm² of macros, while fol_ilv gains 563.1 µm² of cells for
 the flop tail, the address divider and the mask gates, and loses 251.1 µm²
 of macros.
 
+Front-end budget
+~~~~~~~~~~~~~~~~
+
+The four front-end units (fol_acq, fol_sync, fol_fade and fol_mf) must
+together stay within 111,993 cells in ``make synth``, and each must meet
+320 MHz at the slow corner. The table gives each unit as measured by
+``make synth-unit`` in the default build. The before columns are the RTL
+with the single-stage acquisition and no lead mode. The after columns are
+the RTL with the two-stage acquisition (the coherent hypothesis bank in
+fol_acq, lead mode in fol_sync and fol_mf) and the fol_acq area changes
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 15 15 15 15
+
+   * - Unit
+     - Cells before
+     - Cells after
+     - Cell area before (µm²)
+     - Cell area after (µm²)
+     - Slack before (ps)
+     - Slack after (ps)
+   * - fol_acq
+     - 33,231
+     - 33,499
+     - 4,064.8
+     - 4,130.4
+     - 114.8
+     - 517.7
+   * - fol_sync
+     - 20,578
+     - 20,773
+     - 2,498.6
+     - 2,524.1
+     - 761.5
+     - 821.3
+   * - fol_fade
+     - 24,234
+     - 24,234
+     - 2,983.2
+     - 2,983.2
+     - 900.1
+     - 900.1
+   * - fol_mf
+     - 33,717
+     - 32,246
+     - 4,075.6
+     - 3,923.0
+     - 581.2
+     - 691.9
+   * - Total
+     - 111,760
+     - 110,752
+     - 13,622.2
+     - 13,560.7
+     -
+     -
+
+The four units are 1,241 cells within the budget, and every unit meets
+320 MHz. The budget is judged in ``make synth``, which was not run on this
+RTL. Runs of unchanged RTL have differed by up to 615 cells, so the margin
+is only about twice that spread. fol_fade is unchanged. fol_mf is smaller
+because the lead verification sum needs one narrow product where the old
+verification test needed two wide ones.
+
+As first written, the new fol_acq took 47,905 cells (5,842.4 µm², 543.9 ps
+of slack), which put the four units 13,165 cells over the budget. Most of
+the growth was in multipliers. The following changes bring it back to the
+figure in the table, and the fol_acq unit test (``dv/tests/acq``) still
+matches the model on every output token:
+
+- One 25 × 16 multiplier serves every product of the statistic, one a
+  cycle. These are the level and floor squares (cycles 1 and 2), the
+  strong-signal factor 13 applied to L² − F² (cycle 4), X (cycle 9), the
+  threshold product (cycle 10), the two halves of 13 X (L² − F²)
+  (cycles 11 and 12) and the metric times L² (cycle 16). Each had a
+  multiplier of its own before.
+- The power of h = 0 is taken in cycle 10 by the +h power stage, which is
+  idle in that cycle, so two power stages remain instead of three.
+- The powers square the magnitude of Vq bit by bit with each cross term
+  once at double weight, which needs about half the partial products of a
+  general multiplier.
+- The correlator forms each term as r or 3r with the sign of the code
+  instead of multiplying by the code value.
+- The search view is rebuilt combinationally from the slot input, which
+  holds still for the whole slot, instead of being copied into a 416-bit
+  register in cycle 0. Only the new 2-bit code pair is registered.
+
 Area review
 ~~~~~~~~~~~
 
