@@ -700,7 +700,7 @@ matches the model on every output token:
   instead of multiplying by the code value.
 - The search view is rebuilt combinationally from the slot input, which
   holds still for the whole slot, instead of being copied into a 416-bit
-  register in cycle 0. Only the new 2-bit code pair is registered.
+  register in cycle 0. Only the 4-bit code of the new sample is registered.
 
 Area review
 ~~~~~~~~~~~
