@@ -4,21 +4,26 @@ module fol_siso_acs
   import fol_pkg::*;
   import fol_siso_pkg::*;
 #(
-    parameter bit MAXSTAR_EN = 1'b1
+    parameter bit MAXSTAR_EN = 1'b1,
+    parameter int METRIC_W   = MET_W,
+    parameter int BRANCH_W   = BR_W
 ) (
-    input  logic signed [          MET_W-1:0]                i_metric_a,
+    input  logic signed [       METRIC_W-1:0]                i_metric_a,
     input  logic        [          COR_W-1:0]                i_corr_a,
-    input  logic signed [           BR_W-1:0]                i_branch_a,
+    input  logic signed [       BRANCH_W-1:0]                i_branch_a,
     input  logic                                             i_valid_a,
-    input  logic signed [          MET_W-1:0]                i_metric_b,
+    input  logic signed [       METRIC_W-1:0]                i_metric_b,
     input  logic        [          COR_W-1:0]                i_corr_b,
-    input  logic signed [           BR_W-1:0]                i_branch_b,
+    input  logic signed [       BRANCH_W-1:0]                i_branch_b,
     input  logic                                             i_valid_b,
-    input  logic signed [          MET_W-1:0]                i_ref,
+    input  logic signed [       METRIC_W-1:0]                i_ref,
     input  logic        [MAXSTAR_ENTRIES-1:0][MAXSTAR_W-1:0] i_table,
-    output logic signed [          MET_W-1:0]                o_metric,
+    output logic signed [       METRIC_W-1:0]                o_metric,
     output logic        [          COR_W-1:0]                o_corr
 );
+
+  localparam logic signed [METRIC_W-1:0] METRIC_MIN = -(2 ** (METRIC_W - 1));
+  localparam logic signed [METRIC_W-1:0] METRIC_MAX = 2 ** (METRIC_W - 1) - 1;
 
   logic signed [SUM_W-1:0] sum_a;
   logic signed [SUM_W-1:0] sum_b;
@@ -51,13 +56,13 @@ module fol_siso_acs
   // Saturate and look up the correction
   always_comb begin
     if (!i_valid_a && !i_valid_b) begin
-      o_metric = MET_MIN;
-    end else if (best > SUM_W'(MET_MAX)) begin
-      o_metric = MET_MAX;
-    end else if (best < SUM_W'(MET_MIN)) begin
-      o_metric = MET_MIN;
+      o_metric = METRIC_MIN;
+    end else if (best > SUM_W'(METRIC_MAX)) begin
+      o_metric = METRIC_MAX;
+    end else if (best < SUM_W'(METRIC_MIN)) begin
+      o_metric = METRIC_MIN;
     end else begin
-      o_metric = best[MET_W-1:0];
+      o_metric = best[METRIC_W-1:0];
     end
   end
 

@@ -4,7 +4,10 @@ module fol_siso_dp
   import fol_pkg::*;
   import fol_siso_pkg::*;
 #(
-    parameter bit MAXSTAR_EN = 1'b1
+    parameter  bit MAXSTAR_EN   = 1'b1,
+    parameter  int METRIC_W     = MET_W,
+    parameter  int BRANCH_W     = BR_W,
+    localparam int ALPHA_DATA_W = OUTER_STATES * METRIC_W
 ) (
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
@@ -17,10 +20,10 @@ module fol_siso_dp
     // Issued steps and window memory
     input  tag_t      [      NUM_LANES-1:0]                i_tag,
     input  entry_t    [                1:0]                i_buf_rd_data,
-    input  logic      [        ALPHA_W-1:0]                i_alpha_rd_data,
+    input  logic      [   ALPHA_DATA_W-1:0]                i_alpha_rd_data,
     output logic      [     ALPHA_RAMS-1:0]                o_alpha_wr_en,
     output logic      [          ROW_W-1:0]                o_alpha_wr_addr,
-    output logic      [        ALPHA_W-1:0]                o_alpha_wr_data,
+    output logic      [   ALPHA_DATA_W-1:0]                o_alpha_wr_data,
     // Results
     output logic                                           o_ext_wr_en,
     output logic      [        CODED_W-1:0]                o_ext_wr_idx,
@@ -33,49 +36,56 @@ module fol_siso_dp
     output logic                                           o_bwd_done
 );
 
+  localparam int ALPHA_HALF_W = ALPHA_DATA_W / ALPHA_RAMS;
+  localparam int INNER_DATA_W = INNER_STATES * METRIC_W + ENTRY_W;
+  localparam logic signed [METRIC_W-1:0] METRIC_MIN = -(2 ** (METRIC_W - 1));
+
+  typedef logic signed [METRIC_W-1:0] metric_t;
+  typedef logic signed [BRANCH_W-1:0] branch_t;
+
   localparam int REC_SETS = 3;
   localparam int SET_FWD = 0;
   localparam int SET_WARM = 1;
   localparam int SET_BWD = 2;
 
   // Stage 1 and 2 pipeline
-  tag_t   [NUM_LANES-1:0]                   s1_tag_r;
-  tag_t   [NUM_LANES-1:0]                   s2_tag_r;
-  entry_t [NUM_LANES-1:0]                   s2_entry_r;
-  br_t    [NUM_LANES-1:0][INNER_STATES-1:0] s2_v_r;
-  br_t    [NUM_LANES-1:0][             1:0] s2_u_r;
-  br_t    [          3:0]                   s2_g_r;
-  met_t   [NUM_LANES-1:0][OUTER_STATES-1:0] s2_mf_r;
+  tag_t    [NUM_LANES-1:0]                   s1_tag_r;
+  tag_t    [NUM_LANES-1:0]                   s2_tag_r;
+  entry_t  [NUM_LANES-1:0]                   s2_entry_r;
+  branch_t [NUM_LANES-1:0][INNER_STATES-1:0] s2_v_r;
+  branch_t [NUM_LANES-1:0][             1:0] s2_u_r;
+  branch_t [          3:0]                   s2_g_r;
+  metric_t [NUM_LANES-1:0][OUTER_STATES-1:0] s2_mf_r;
 
   // State metrics of the forward, warm-up and backward recursions
-  met_t   [ REC_SETS-1:0][OUTER_STATES-1:0] met_r;
-  cor_t   [ REC_SETS-1:0][OUTER_STATES-1:0] cor_r;
-  met_t   [  NUM_ACS-1:0]                   half_met_r;
-  cor_t   [  NUM_ACS-1:0]                   half_cor_r;
-  logic   [          1:0]                   fwd_ref_r;
-  logic   [  CODED_W-1:0]                   fwd_pos_r;
-  logic   [NUM_BANKS-1:0][     CODED_W-1:0] win_pos_r;
+  metric_t [ REC_SETS-1:0][OUTER_STATES-1:0] met_r;
+  cor_t    [ REC_SETS-1:0][OUTER_STATES-1:0] cor_r;
+  metric_t [  NUM_ACS-1:0]                   half_met_r;
+  cor_t    [  NUM_ACS-1:0]                   half_cor_r;
+  logic    [          1:0]                   fwd_ref_r;
+  logic    [  CODED_W-1:0]                   fwd_pos_r;
+  logic    [NUM_BANKS-1:0][     CODED_W-1:0] win_pos_r;
 
-  met_t   [NUM_LANES-1:0][OUTER_STATES-1:0] prev_met;
-  cor_t   [NUM_LANES-1:0][OUTER_STATES-1:0] prev_cor;
-  met_t   [NUM_LANES-1:0]                   ref_met;
-  logic   [NUM_LANES-1:0][             1:0] lane_set;
+  metric_t [NUM_LANES-1:0][OUTER_STATES-1:0] prev_met;
+  cor_t    [NUM_LANES-1:0][OUTER_STATES-1:0] prev_cor;
+  metric_t [NUM_LANES-1:0]                   ref_met;
+  logic    [NUM_LANES-1:0][             1:0] lane_set;
 
-  met_t   [  NUM_ACS-1:0]                   acs_met_a;
-  met_t   [  NUM_ACS-1:0]                   acs_met_b;
-  cor_t   [  NUM_ACS-1:0]                   acs_cor_a;
-  cor_t   [  NUM_ACS-1:0]                   acs_cor_b;
-  br_t    [  NUM_ACS-1:0]                   acs_br_a;
-  br_t    [  NUM_ACS-1:0]                   acs_br_b;
-  logic   [  NUM_ACS-1:0]                   acs_valid_a;
-  logic   [  NUM_ACS-1:0]                   acs_valid_b;
-  met_t   [  NUM_ACS-1:0]                   acs_ref;
-  met_t   [  NUM_ACS-1:0]                   acs_met;
-  cor_t   [  NUM_ACS-1:0]                   acs_cor;
+  metric_t [  NUM_ACS-1:0]                   acs_met_a;
+  metric_t [  NUM_ACS-1:0]                   acs_met_b;
+  cor_t    [  NUM_ACS-1:0]                   acs_cor_a;
+  cor_t    [  NUM_ACS-1:0]                   acs_cor_b;
+  branch_t [  NUM_ACS-1:0]                   acs_br_a;
+  branch_t [  NUM_ACS-1:0]                   acs_br_b;
+  logic    [  NUM_ACS-1:0]                   acs_valid_a;
+  logic    [  NUM_ACS-1:0]                   acs_valid_b;
+  metric_t [  NUM_ACS-1:0]                   acs_ref;
+  metric_t [  NUM_ACS-1:0]                   acs_met;
+  cor_t    [  NUM_ACS-1:0]                   acs_cor;
 
   // Output stage
-  logic                                     out_lane;
-  logic                                     out_valid;
+  logic                                      out_lane;
+  logic                                      out_valid;
 
   // ---------------------------------------------------------------------------
   // Stage 1: branch values from the entry
@@ -83,7 +93,7 @@ module fol_siso_dp
 
   // Load the forward start one cycle after the half starts, once the job
   // fields are held
-  logic                                     init_r;
+  logic                                      init_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,26 +115,26 @@ module fol_siso_dp
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_stage1
     entry_t                         entry;
-    logic        [INNER_WORD_W-1:0] bank_word;
-    logic signed [        BR_W-1:0] apri;
-    logic signed [        BR_W-1:0] isi;
-    logic signed [        BR_W-1:0] llr;
+    logic        [INNER_DATA_W-1:0] bank_word;
+    logic signed [    BRANCH_W-1:0] apri;
+    logic signed [    BRANCH_W-1:0] isi;
+    logic signed [    BRANCH_W-1:0] llr;
 
     // Pick the RAM that holds this lane's inner bank
-    assign bank_word = (s1_tag_r[l].bank == 2'd2) ? i_alpha_rd_data[ALPHA_RAM_W+:INNER_WORD_W] :
-        i_alpha_rd_data[0+:INNER_WORD_W];
+    assign bank_word = (s1_tag_r[l].bank == 2'd2) ? i_alpha_rd_data[ALPHA_HALF_W+:INNER_DATA_W] :
+        i_alpha_rd_data[0+:INNER_DATA_W];
 
     always_comb begin
       if (s1_tag_r[l].rec == REC_BWD && !i_cfg.outer) begin
-        entry = entry_t'(bank_word[INNER_STATES*MET_W+:ENTRY_W]);
+        entry = entry_t'(bank_word[INNER_STATES*METRIC_W+:ENTRY_W]);
       end else begin
         entry = i_buf_rd_data[s1_tag_r[l].buf_sel];
       end
     end
 
-    assign llr  = BR_W'(entry.llr);
-    assign isi  = BR_W'(i_cfg.isi_w);
-    assign apri = entry.pilot ? '0 : BR_W'(entry.aux);
+    assign llr  = BRANCH_W'(entry.llr);
+    assign isi  = BRANCH_W'(i_cfg.isi_w);
+    assign apri = entry.pilot ? '0 : BRANCH_W'(entry.aux);
 
     always_ff @(posedge i_clk) begin
       s2_entry_r[l] <= entry;
@@ -139,16 +149,16 @@ module fol_siso_dp
       // Outer branch metrics, indexed by {c(2k), c(2k+1)}
       if (l == 0) begin
         for (int c = 0; c < 4; c++) begin
-          s2_g_r[c] <= (c[1] ? -llr : llr) + (c[0] ? -BR_W'(entry.aux) : BR_W'(entry.aux));
+          s2_g_r[c] <= (c[1] ? -llr : llr) + (c[0] ? -BRANCH_W'(entry.aux) : BRANCH_W'(entry.aux));
         end
       end
 
       // Forward metrics of the window memory row
       for (int s = 0; s < OUTER_STATES; s++) begin
         if (i_cfg.outer) begin
-          s2_mf_r[l][s] <= i_alpha_rd_data[s*MET_W+:MET_W];
+          s2_mf_r[l][s] <= i_alpha_rd_data[s*METRIC_W+:METRIC_W];
         end else if (s < INNER_STATES) begin
-          s2_mf_r[l][s] <= bank_word[s*MET_W+:MET_W];
+          s2_mf_r[l][s] <= bank_word[s*METRIC_W+:METRIC_W];
         end else begin
           s2_mf_r[l][s] <= '0;
         end
@@ -180,7 +190,7 @@ module fol_siso_dp
         if (s2_tag_r[l].end_init) begin
           prev_cor[l] = '0;
           for (int s = 0; s < OUTER_STATES; s++) begin
-            prev_met[l][s] = (i_cfg.outer && s != 0) ? MET_MIN : '0;
+            prev_met[l][s] = (i_cfg.outer && s != 0) ? METRIC_MIN : '0;
           end
         end else if (s2_tag_r[l].rec == REC_WARM) begin
           prev_met[l] = '0;
@@ -281,7 +291,9 @@ module fol_siso_dp
 
   for (genvar a = 0; a < NUM_ACS; a++) begin : g_acs
     fol_siso_acs #(
-        .MAXSTAR_EN(MAXSTAR_EN)
+        .MAXSTAR_EN(MAXSTAR_EN),
+        .METRIC_W  (METRIC_W),
+        .BRANCH_W  (BRANCH_W)
     ) u_acs (
         .i_metric_a(acs_met_a[a]),
         .i_corr_a  (acs_cor_a[a]),
@@ -311,7 +323,7 @@ module fol_siso_dp
     end else if (init_r) begin
       // Forward recursion starts in the known state
       for (int s = 0; s < OUTER_STATES; s++) begin
-        met_r[SET_FWD][s] <= MET_MIN;
+        met_r[SET_FWD][s] <= METRIC_MIN;
       end
       cor_r[SET_FWD] <= '0;
       if (i_cfg.outer) begin
@@ -349,7 +361,7 @@ module fol_siso_dp
 
   logic                    fwd_lane;
   logic                    fwd_valid;
-  logic [INNER_WORD_W-1:0] inner_word;
+  logic [INNER_DATA_W-1:0] inner_word;
 
   assign inner_word = {s2_entry_r[fwd_lane], prev_met[fwd_lane][INNER_STATES-1:0]};
 
@@ -386,8 +398,8 @@ module fol_siso_dp
     end else if (fwd_valid) begin
       o_alpha_wr_addr = {s2_tag_r[fwd_lane].bank == 2'd1, s2_tag_r[fwd_lane].step};
       o_alpha_wr_en[s2_tag_r[fwd_lane].bank==2'd2] = 1'b1;
-      o_alpha_wr_data[ALPHA_RAM_W+:INNER_WORD_W] = inner_word;
-      o_alpha_wr_data[0+:INNER_WORD_W] = inner_word;
+      o_alpha_wr_data[ALPHA_HALF_W+:INNER_DATA_W] = inner_word;
+      o_alpha_wr_data[0+:INNER_DATA_W] = inner_word;
     end
   end
 
@@ -419,7 +431,10 @@ module fol_siso_dp
   assign out_lane  = !i_cfg.outer && (s2_tag_r[1].valid && s2_tag_r[1].rec == REC_BWD);
   assign out_valid = s2_tag_r[out_lane].valid && (s2_tag_r[out_lane].rec == REC_BWD);
 
-  fol_siso_out u_out (
+  fol_siso_out #(
+      .METRIC_W(METRIC_W),
+      .BRANCH_W(BRANCH_W)
+  ) u_out (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cfg        (i_cfg),
@@ -445,7 +460,7 @@ module fol_siso_dp
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_ref_check
     a_ref_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_tag_r[l].valid |-> (ref_met[l] != MET_MIN))
+      s2_tag_r[l].valid |-> (ref_met[l] != METRIC_MIN))
     else $error("fol_siso_dp: reference state of lane %0d at the floor", l);
   end
 

@@ -3,7 +3,12 @@
 module fol_siso_out
   import fol_pkg::*;
   import fol_siso_pkg::*;
-(
+#(
+    parameter  int  METRIC_W = MET_W,
+    parameter  int  BRANCH_W = BR_W,
+    localparam type metric_t = logic signed [METRIC_W-1:0],
+    localparam type branch_t = logic signed [BRANCH_W-1:0]
+) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
     // Only the mode, K and the generators are used here
@@ -17,9 +22,9 @@ module fol_siso_out
     input  tag_t                                      i_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  entry_t                                    i_entry,
-    input  met_t      [OUTER_STATES-1:0]              i_fwd_met,
-    input  met_t      [OUTER_STATES-1:0]              i_bwd_met,
-    input  br_t       [             1:0]              i_channel,
+    input  metric_t   [OUTER_STATES-1:0]              i_fwd_met,
+    input  metric_t   [OUTER_STATES-1:0]              i_bwd_met,
+    input  branch_t   [             1:0]              i_channel,
     input  logic      [   NUM_BANKS-1:0][CODED_W-1:0] i_win_pos,
     // Results
     output logic                                      o_ext_wr_en,

@@ -10,8 +10,6 @@ package fol_siso_pkg;
   localparam int BR_W = 10;
   localparam int SUM_W = 13;
   localparam int OUT_W = 14;
-  localparam logic signed [MET_W-1:0] MET_MIN = -(2 ** (MET_W - 1));
-  localparam logic signed [MET_W-1:0] MET_MAX = 2 ** (MET_W - 1) - 1;
   localparam logic signed [OUT_W-1:0] EMPTY_MAX = -2048;
   localparam int EXT_MAX = 31;
 
@@ -40,7 +38,6 @@ package fol_siso_pkg;
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);
-  localparam int INNER_WORD_W = INNER_STATES * MET_W + ENTRY_W;
 
   typedef logic signed [MET_W-1:0] met_t;
   typedef logic [COR_W-1:0] cor_t;

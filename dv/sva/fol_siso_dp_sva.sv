@@ -32,6 +32,9 @@ module fol_siso_dp_sva
     input logic      [   NUM_LANES-1:0]              i_lane_valid
 );
 
+  localparam int METRIC_MIN = -(2 ** (MET_W - 1));
+  localparam int METRIC_MAX = 2 ** (MET_W - 1) - 1;
+
   typedef struct packed {
     logic               en;
     logic [CODED_W-1:0] idx;
@@ -158,11 +161,11 @@ module fol_siso_dp_sva
         best = i_acs_valid_a[a] ? sum_a : sum_b;
       end
       if (!i_acs_valid_a[a] && !i_acs_valid_b[a]) begin
-        expect_metric = int'(MET_MIN);
-      end else if (best > int'(MET_MAX)) begin
-        expect_metric = int'(MET_MAX);
-      end else if (best < int'(MET_MIN)) begin
-        expect_metric = int'(MET_MIN);
+        expect_metric = METRIC_MIN;
+      end else if (best > METRIC_MAX) begin
+        expect_metric = METRIC_MAX;
+      end else if (best < METRIC_MIN) begin
+        expect_metric = METRIC_MIN;
       end else begin
         expect_metric = best;
       end
@@ -179,8 +182,8 @@ module fol_siso_dp_sva
     a_metric_top :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      i_lane_valid[i_cfg.outer ? 1'b0 : a[2]] |->
-                     !(i_acs_valid_a[a] && sum_a > int'(MET_MAX)) &&
-                     !(i_acs_valid_b[a] && sum_b > int'(MET_MAX)))
+                     !(i_acs_valid_a[a] && sum_a > METRIC_MAX) &&
+                     !(i_acs_valid_b[a] && sum_b > METRIC_MAX))
     else $error("fol_siso_dp: ACS %0d saturated at the top, sums %0d and %0d", a, sum_a, sum_b);
   end
 

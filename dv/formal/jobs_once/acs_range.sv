@@ -17,6 +17,9 @@ module acs_range_fv
     input logic        [MAXSTAR_ENTRIES-1:0][MAXSTAR_W-1:0] i_table
 );
 
+  localparam int METRIC_MIN = -(2 ** (MET_W - 1));
+  localparam int METRIC_MAX = 2 ** (MET_W - 1) - 1;
+
   logic signed [MET_W-1:0] metric_table;
   logic signed [MET_W-1:0] metric_plain;
   logic        [COR_W-1:0] corr_table;
@@ -63,11 +66,11 @@ module acs_range_fv
       best = i_valid_a ? sum_a : sum_b;
     end
     if (!i_valid_a && !i_valid_b) begin
-      expect_metric = int'(MET_MIN);
-    end else if (best > int'(MET_MAX)) begin
-      expect_metric = int'(MET_MAX);
-    end else if (best < int'(MET_MIN)) begin
-      expect_metric = int'(MET_MIN);
+      expect_metric = METRIC_MIN;
+    end else if (best > METRIC_MAX) begin
+      expect_metric = METRIC_MAX;
+    end else if (best < METRIC_MIN) begin
+      expect_metric = METRIC_MIN;
     end else begin
       expect_metric = best;
     end

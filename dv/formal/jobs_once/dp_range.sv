@@ -4,9 +4,15 @@ module dp_range_fv
   import fol_pkg::*;
   import fol_siso_pkg::*;
 #(
-    parameter bit MAXSTAR_EN = 1'b1,
-    parameter int LLR_LIMIT  = 31,
-    parameter int ISI_LIMIT  = 4
+    parameter  bit MAXSTAR_EN   = 1'b1,
+    parameter  int METRIC_W     = MET_W,
+    parameter  int BRANCH_W     = BR_W,
+    parameter  int LLR_LIMIT    = 31,
+    parameter  int ISI_LIMIT    = 4,
+    parameter  int TABLE_LIMIT  = 2 ** MAXSTAR_W - 1,
+    parameter  bit FIXED_HALF   = 1'b0,
+    parameter  bit OUTER        = 1'b0,
+    localparam int ALPHA_DATA_W = OUTER_STATES * METRIC_W
 ) (
     input logic                                           i_clk,
     input logic                                           i_rst_n,
@@ -15,10 +21,17 @@ module dp_range_fv
     input logic      [MAXSTAR_ENTRIES-1:0][MAXSTAR_W-1:0] i_maxstar,
     input tag_t      [      NUM_LANES-1:0]                i_tag,
     input entry_t    [                1:0]                i_buf_rd_data,
-    input logic      [        ALPHA_W-1:0]                i_alpha_rd_data
+    input logic      [   ALPHA_DATA_W-1:0]                i_alpha_rd_data
 );
 
+  localparam int ALPHA_HALF_W = ALPHA_DATA_W / ALPHA_RAMS;
+  localparam logic signed [METRIC_W-1:0] METRIC_MIN = -(2 ** (METRIC_W - 1));
+  localparam logic signed [METRIC_W-1:0] METRIC_MAX = 2 ** (METRIC_W - 1) - 1;
+
+  typedef logic signed [METRIC_W-1:0] metric_t;
+
   logic                                           started_r = 1'b0;
+  half_cfg_t                                      cfg;
   half_cfg_t                                      cfg_r;
   logic      [MAXSTAR_ENTRIES-1:0][MAXSTAR_W-1:0] maxstar_r;
 
@@ -26,7 +39,7 @@ module dp_range_fv
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [     ALPHA_RAMS-1:0]                alpha_wr_en;
   logic      [          ROW_W-1:0]                alpha_wr_addr;
-  logic      [        ALPHA_W-1:0]                alpha_wr_data;
+  logic      [   ALPHA_DATA_W-1:0]                alpha_wr_data;
   logic                                           ext_wr_en;
   logic      [        CODED_W-1:0]                ext_wr_idx;
   logic      [          EXT_W-1:0]                ext_wr_data;
@@ -38,13 +51,23 @@ module dp_range_fv
   logic                                           bwd_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Pin the half to one kind where a task asks for it
+  always_comb begin
+    cfg = i_cfg;
+    if (FIXED_HALF) begin
+      cfg.outer = OUTER;
+    end
+  end
+
   fol_siso_dp #(
-      .MAXSTAR_EN(MAXSTAR_EN)
+      .MAXSTAR_EN(MAXSTAR_EN),
+      .METRIC_W  (METRIC_W),
+      .BRANCH_W  (BRANCH_W)
   ) u_dp (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_half_start   (i_half_start),
-      .i_cfg          (i_cfg),
+      .i_cfg          (cfg),
       .i_maxstar      (i_maxstar),
       .i_tag          (i_tag),
       .i_buf_rd_data  (i_buf_rd_data),
@@ -77,17 +100,21 @@ module dp_range_fv
     end
   end
 
-  // Keep soft values, a priori values and the ISI weight inside what the
-  // front end and the extrinsic limit can produce
+  // Keep soft values, a priori values, the ISI weight and the max* table
+  // inside what the front end, the extrinsic limit and the task allow
   function automatic logic entry_ok(input entry_t entry);
-    return entry.llr >= LLR_W'(-LLR_LIMIT) && entry.aux >= LLR_W'(-LLR_LIMIT);
+    return entry.llr >= LLR_W'(-LLR_LIMIT) && entry.llr <= LLR_W'(LLR_LIMIT) &&
+        entry.aux >= LLR_W'(-LLR_LIMIT) && entry.aux <= LLR_W'(LLR_LIMIT);
   endfunction
 
   always_comb begin
     assume (i_cfg.isi_w <= ISI_W'(ISI_LIMIT) && i_cfg.isi_w >= ISI_W'(-ISI_LIMIT));
     assume (entry_ok(i_buf_rd_data[0]) && entry_ok(i_buf_rd_data[1]));
-    assume (entry_ok(entry_t'(i_alpha_rd_data[INNER_STATES*MET_W+:ENTRY_W])));
-    assume (entry_ok(entry_t'(i_alpha_rd_data[ALPHA_RAM_W+INNER_STATES*MET_W+:ENTRY_W])));
+    assume (entry_ok(entry_t'(i_alpha_rd_data[INNER_STATES*METRIC_W+:ENTRY_W])));
+    assume (entry_ok(entry_t'(i_alpha_rd_data[ALPHA_HALF_W+INNER_STATES*METRIC_W+:ENTRY_W])));
+    for (int e = 0; e < MAXSTAR_ENTRIES; e++) begin
+      assume (i_maxstar[e] <= MAXSTAR_W'(TABLE_LIMIT));
+    end
   end
 
   // Issue one recursion step per lane as fol_siso_ctrl does: the outer half on
@@ -97,13 +124,13 @@ module dp_range_fv
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_half_start) begin
       beat_r <= 1'b0;
-    end else if (i_tag[0].valid && i_cfg.outer) begin
+    end else if (i_tag[0].valid && cfg.outer) begin
       beat_r <= !beat_r;
     end
   end
 
   always_comb begin
-    if (i_cfg.outer) begin
+    if (cfg.outer) begin
       assume (!i_tag[1].valid && i_tag[0].beat == beat_r && i_tag[0].rec != REC_IDLE);
       assume (!i_tag[0].valid || !i_tag[0].beat || !i_tag[0].first);
     end
@@ -116,8 +143,8 @@ module dp_range_fv
 
   // Check that no recursion step saturates a metric at the top and that the
   // reference of every step stays off the floor
-  met_t               ref0;
-  met_t               ref1;
+  metric_t            ref0;
+  metric_t            ref1;
   logic [NUM_ACS-1:0] clip;
 
   assign ref0 = u_dp.ref_met[0];
@@ -129,14 +156,14 @@ module dp_range_fv
     logic valid;
     logic lane;
 
-    assign lane = cfg_r.outer ? 1'b0 : a[2];
+    assign lane = cfg.outer ? 1'b0 : a[2];
     assign valid = u_dp.s2_tag_r[lane].valid;
     assign sum_a = (SUM_W + 1)'(u_dp.acs_met_a[a]) + (SUM_W + 1)'(signed'({1'b0, u_dp.acs_cor_a[a]})) +
         (SUM_W + 1)'(u_dp.acs_br_a[a]) - (SUM_W + 1)'(u_dp.acs_ref[a]);
     assign sum_b = (SUM_W + 1)'(u_dp.acs_met_b[a]) + (SUM_W + 1)'(signed'({1'b0, u_dp.acs_cor_b[a]})) +
         (SUM_W + 1)'(u_dp.acs_br_b[a]) - (SUM_W + 1)'(u_dp.acs_ref[a]);
-    assign clip[a] = valid && ((u_dp.acs_valid_a[a] && sum_a > (SUM_W + 1)'(MET_MAX)) ||
-                               (u_dp.acs_valid_b[a] && sum_b > (SUM_W + 1)'(MET_MAX)));
+    assign clip[a] = valid && ((u_dp.acs_valid_a[a] && sum_a > (SUM_W + 1)'(METRIC_MAX)) ||
+                               (u_dp.acs_valid_b[a] && sum_b > (SUM_W + 1)'(METRIC_MAX)));
   end
 
   a_no_clip :
@@ -144,7 +171,7 @@ module dp_range_fv
 
   a_ref_live :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   ((!u_dp.s2_tag_r[0].valid || ref0 != MET_MIN) &&
-                    (!u_dp.s2_tag_r[1].valid || ref1 != MET_MIN)));
+                   ((!u_dp.s2_tag_r[0].valid || ref0 != METRIC_MIN) &&
+                    (!u_dp.s2_tag_r[1].valid || ref1 != METRIC_MIN)));
 
 endmodule
