@@ -9,6 +9,7 @@ jobq_live
 jobq_cover
 jobq_abort_bmc
 spill
+spill_pos
 spill_bmc
 spill_cover
 dp_range_bmc
@@ -34,8 +35,10 @@ jobq_abort_bmc: mode bmc
 jobq_abort_bmc: depth 16
 spill: mode prove
 spill: depth 4
+spill_pos: mode prove
+spill_pos: depth 4
 spill_bmc: mode bmc
-spill_bmc: depth 12
+spill_bmc: depth 14
 spill_cover: mode cover
 spill_cover: depth 30
 dp_range_bmc: mode bmc
@@ -52,6 +55,7 @@ jobq_live: abc bmc3
 jobq_cover: smtbmc bitwuzla
 jobq_abort_bmc: smtbmc bitwuzla
 spill: smtbmc yices
+spill_pos: smtbmc yices
 spill_bmc: smtbmc yices
 spill_cover: smtbmc yices
 dp_range_bmc: smtbmc yices
@@ -75,10 +79,12 @@ metrics: read_slang fol_pkg.sv fol_siso_pkg.sv fol_siso_acs.sv acs_range.sv --to
 metrics_bmc: read_slang -D FOL_BMC fol_pkg.sv fol_siso_pkg.sv fol_siso_acs.sv acs_range.sv --top acs_range_fv
 metrics: prep -top acs_range_fv
 metrics_bmc: prep -top acs_range_fv
-spill: read_slang -D SYNTHESIS fol_pkg.sv fol_spill_pkg.sv fol_ram_sp.sv fol_spill_ring.sv spill_once.sv --top spill_once_fv
+spill: read_slang -D SYNTHESIS -D FOL_NO_POS fol_pkg.sv fol_spill_pkg.sv fol_ram_sp.sv fol_spill_ring.sv spill_once.sv --top spill_once_fv
+spill_pos: read_slang -D SYNTHESIS fol_pkg.sv fol_spill_pkg.sv fol_ram_sp.sv fol_spill_ring.sv spill_once.sv --top spill_once_fv -G RING_UNITS=256
 spill_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_spill_pkg.sv fol_ram_sp.sv fol_spill_ring.sv spill_once.sv --top spill_once_fv
 spill_cover: read_slang -D FOL_BMC -D FOL_COVER -D SYNTHESIS fol_pkg.sv fol_spill_pkg.sv fol_ram_sp.sv fol_spill_ring.sv spill_once.sv --top spill_once_fv
 spill: prep -top spill_once_fv
+spill_pos: prep -top spill_once_fv
 spill_bmc: prep -top spill_once_fv
 spill_cover: prep -top spill_once_fv
 dp_range_bmc: read_slang -D SYNTHESIS fol_pkg.sv fol_siso_pkg.sv fol_siso_acs.sv fol_siso_out.sv fol_siso_dp.sv dp_range.sv --top dp_range_fv
@@ -144,6 +150,11 @@ spill: ../../../rtl/fol_spill_pkg.sv
 spill: ../../../rtl/fol_ram_sp.sv
 spill: ../../../rtl/fol_spill_ring.sv
 spill: spill_once.sv
+spill_pos: ../../../rtl/fol_pkg.sv
+spill_pos: ../../../rtl/fol_spill_pkg.sv
+spill_pos: ../../../rtl/fol_ram_sp.sv
+spill_pos: ../../../rtl/fol_spill_ring.sv
+spill_pos: spill_once.sv
 spill_bmc: ../../../rtl/fol_pkg.sv
 spill_bmc: ../../../rtl/fol_spill_pkg.sv
 spill_bmc: ../../../rtl/fol_ram_sp.sv

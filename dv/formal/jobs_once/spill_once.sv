@@ -4,7 +4,8 @@ module spill_once_fv
   import fol_pkg::*;
   import fol_spill_pkg::*;
 #(
-    parameter int CHANNELS = 2
+    parameter int CHANNELS   = 2,
+    parameter int RING_UNITS = 0
 ) (
     input logic                         i_clk,
     input logic                         i_rst_n,
@@ -50,6 +51,7 @@ module spill_once_fv
   job_entry_t                   lost_r;
   logic        [     SEQ_W-1:0] pick_r;
   logic        [      CH_W-1:0] pick_ch_r;
+  logic        [RING_OFF_W-1:0] ring_units_r;
 
   // Outputs of the unit
   ring_state_t                  ring_rd;
@@ -102,9 +104,10 @@ module spill_once_fv
 
   // Reset in the first cycle only, and keep the picks constant
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-    pick_r    <= i_pick;
-    pick_ch_r <= i_pick_ch;
+    started_r    <= 1'b1;
+    pick_r       <= i_pick;
+    pick_ch_r    <= i_pick_ch;
+    ring_units_r <= i_ring_units;
   end
 
   always_comb begin
@@ -114,6 +117,23 @@ module spill_once_fv
       assume (i_pick == pick_r && i_pick_ch == pick_ch_r);
     end
   end
+
+`ifndef FOL_NO_POS
+  // Keep the ring size constant, or at the task's value, and every position and
+  // burst inside it, as fol_spill does
+  always_comb begin
+    assume (i_ring_units != '0);
+    if (RING_UNITS != 0) begin
+      assume (i_ring_units == RING_OFF_W'(RING_UNITS));
+    end
+    if (started_r) begin
+      assume (i_ring_units == ring_units_r);
+    end
+    assume (i_tok_word.wr_pos < i_ring_units);
+    assume (!i_done_valid || RING_OFF_W'(i_done.size) <= i_ring_units);
+    assume (!i_lost_new || RING_OFF_W'(i_lost.size) <= i_ring_units);
+  end
+`endif
 
   // Run the slot phase as fol_spill does, a new slot only after the last phase
   always_ff @(posedge i_clk) begin
@@ -351,6 +371,43 @@ module spill_once_fv
   assert property (@(posedge i_clk) !i_rst_n || !u_ring.init_r || chan_busy ||
                    chan_word.used == used_r);
 
+`ifndef FOL_NO_POS
+  // Keep the write position of the picked channel as the token advances,
+  // less every dropped burst, modulo the ring size
+  function automatic logic [RING_OFF_W-1:0] ring_add(input logic [RING_OFF_W-1:0] base,
+                                                     input logic [RING_OFF_W-1:0] step);
+    logic [RING_OFF_W:0] sum;
+    sum = {1'b0, base} + {1'b0, step};
+    return (sum >= {1'b0, i_ring_units}) ? RING_OFF_W'(sum - {1'b0, i_ring_units}) :
+        RING_OFF_W'(sum);
+  endfunction
+
+  function automatic logic [RING_OFF_W-1:0] ring_sub(input logic [RING_OFF_W-1:0] base,
+                                                     input logic [RING_OFF_W-1:0] step);
+    return (base >= step) ? base - step : base + (i_ring_units - step);
+  endfunction
+
+  logic [RING_OFF_W-1:0] pos_r;
+  logic [RING_OFF_W-1:0] pos_moved;
+
+  assign pos_moved = (commit && tok_ch_r == i_pick_ch) ?
+      ring_add(pos_r, ring_sub(commit_word.wr_pos, tok_read_r.wr_pos)) : pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r <= '0;
+    end else if (evt_pend_drop && u_ring.job_r.ch == i_pick_ch) begin
+      pos_r <= ring_sub(pos_moved, RING_OFF_W'(u_ring.job_r.size));
+    end else begin
+      pos_r <= pos_moved;
+    end
+  end
+
+  a_ring_pos :
+  assert property (@(posedge i_clk) !i_rst_n || !u_ring.init_r || chan_busy ||
+                   chan_word.wr_pos == pos_r);
+`endif
+
 `ifndef FOL_BMC
   // Induction lemmas
   localparam logic [1:0] OP_PEND = 2'd0;
@@ -450,6 +507,30 @@ module spill_once_fv
 
   l_count :
   assert property (@(posedge i_clk) !i_rst_n || !u_ring.init_r || chan_word.used == used_r + owed);
+
+`ifndef FOL_NO_POS
+  // A rewind on its way to the word is already taken off the model position
+  logic [RING_OFF_W-1:0] owed_pos;
+
+  assign owed_pos =
+      ((u_ring.op_step_r != '0 && op_ch == i_pick_ch && u_ring.op_kind_r == OP_REWIND) ?
+       RING_OFF_W'(u_ring.op_size_r) : '0) +
+      ((u_ring.job_state_r == JOB_OP && !u_ring.job_pend_r && u_ring.job_r.ch == i_pick_ch) ?
+       RING_OFF_W'(u_ring.job_r.size) : '0);
+
+  l_pos_range :
+  assert property (@(posedge i_clk) !i_rst_n ||
+                   (pos_r < i_ring_units && owed_pos <= i_ring_units &&
+                    (u_ring.job_state_r == JOB_IDLE || RING_OFF_W'(u_ring.job_r.size) <= i_ring_units) &&
+                    (u_ring.op_step_r == '0 || u_ring.op_kind_r != OP_REWIND ||
+                     RING_OFF_W'(u_ring.op_size_r) <= i_ring_units) &&
+                    (!lost_valid_r || RING_OFF_W'(lost_r.size) <= i_ring_units) &&
+                    (!u_ring.init_r || chan_word.wr_pos < i_ring_units)));
+
+  l_pos :
+  assert property (@(posedge i_clk) !i_rst_n || !u_ring.init_r ||
+                   chan_word.wr_pos == ring_add(pos_r, owed_pos));
+`endif
 
   // Every place that holds the picked number holds the picked burst
   l_pick_seq :
