@@ -224,7 +224,8 @@ A missed point can be waived in ``dv/coverage/waivers.tsv`` only for one of
 these reasons:
 
 * ``unreachable``: the point cannot be reached by construction, such as the
-  ``default`` item of a case that lists every state;
+  ``default`` item of a case that lists every state, or the body of a
+  constant function that only elaboration runs;
 * ``assertion``: the code exists only to check an assertion;
 * ``parameter``: the code serves a parameter value the build does not use.
 
@@ -421,7 +422,16 @@ waived as tied off. The other 27 (high and low address bits, some write
 strobes and length bits, ``apb_paddr[0]``, two ``apb_pprot`` bits and three
 unused sample bits) need tests. Every cover point is hit in the default build
 except ``c_reprofile_at_burst_end`` and ``c_ring_full``. The waiver file
-holds 16 waivers (5 lines, 11 port signals).
+held 16 waivers (5 lines, 11 port signals) at that run.
+
+Since that run the shape-choice functions of the RAM wrappers
+(``best_shape`` and ``exact_fit`` in fol_ram_sp, ``tail_lines`` and
+``best_choice`` in fol_ram_1r1w) are waived as unreachable, because they are
+constant functions that run only at elaboration, in the macro mapping that
+``dv/tests/ram`` builds. That adds 7 line and 4 branch waivers, 27 in all. In
+the data of ``dv/tests/ram`` alone every other line and branch point of the
+wrappers is hit. ``make coverage`` over a whole ``make test`` was not run
+again.
 
 Mutants
 -------
@@ -701,10 +711,10 @@ The kill rate counts the first verdict of each row, before any test was added
 for a survivor. fol_axi_wr_arb and fol_top have no unit tests, so their
 first-stage kills are top-level tests counted in the unit-test column.
 
-Of the 24 survivors, 9 are proved equivalent, 3 are killed by tests added for
-them, and 12 are known issues with their reasons. No row of the campaign is
+Of the 24 survivors, 10 are proved equivalent, 3 are killed by tests added for
+them, and 11 are known issues with their reasons. No row of the campaign is
 waived. Counting the three rows that the new tests kill, the tests kill 139
-of the 151 rows that are not proved equivalent.
+of the 150 rows that are not proved equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -886,10 +896,11 @@ mutant, where it fails.
        reset and reaches the window buffer only with its write enable.
    * - M128
      - fol_siso_ctrl ``avail``
-     - Known issue, not proved. By reading, the mutant mostly holds back
-       a forward pass of lane 1 while lane 0 works on a later window.
-       That costs cycles within the budget that the tests measure, and no
-       test compares the cycles of a half with an exact figure.
+     - Known issue, not proved. By reading, the mutant can hold back a
+       forward pass of lane 1 while lane 0 works on a later window. Every
+       half of the budget tests takes as many cycles with the mutant as
+       without it, and their sizes include every row of the cycle table in
+       the decoder section of the specification, so no stated cycle moves.
    * - M129
      - fol_siso_ctrl ``lane_buf_r``
      - Known issue. Proved equivalent only at the ports of fol_siso_ctrl,
@@ -906,11 +917,9 @@ mutant, where it fails.
        correction sets are loaded with the metric sets.
    * - M151
      - fol_siso_out ``ou3_a1_r``
-     - Known issue, not proved. The register is reloaded in every cycle
-       after reset, and its stage is read only with its valid flag, but
-       the later stages compute with it before their own valid check. A
-       proof would have to leave their data unpaired too, which was not
-       done.
+     - Equivalent, proved. The register is reloaded in every cycle after
+       reset, and A1 and the outer differences computed from it reach a
+       write only with their stage's valid flag.
    * - M152
      - fol_siso_out ``ou4_last_r``
      - Equivalent, proved. The flag is reloaded in the first cycle after
@@ -924,12 +933,12 @@ mutant, where it fails.
        reset.
    * - M174
      - fol_spill_ring admission load
-     - Known issue. By reading, the mutant loads the admitted entry at op
-       step 2 instead of 1, while the ring read data is still held, so
-       the offer comes one cycle later. It could differ only if a channel
-       reset of the admitted channel falls in the cycle of op step 1. No
-       test aims at that cycle, and whether the slot phases rule it out
-       is not shown.
+     - Known issue. The mutant loads the admitted entry at op step 2
+       instead of 1, while the ring read data is still held, so the offer
+       comes one cycle later. A channel reset commits in slot phase 18,
+       and op steps 1 and 2 fall in phase 13 or earlier or at the slot
+       boundary, so the aborted flag is the same. The specification states
+       no cycle for an admission, so no test can hold the unit to it.
    * - M176
      - fol_spill_ring ``op_ch_r``
      - Equivalent, proved. Every ring operation loads its channel when it
@@ -953,6 +962,59 @@ mutant, where it fails.
      - fol_top ``o_apb_pready``
      - Killed by the new top-level test ``reset_in_apb_access``, which
        asserts ``i_rst_n`` in the access phase of an APB read.
+
+The eight open rows were run again one by one on the RTL with the width
+parameters of the engine datapath (``mutants.py run --all --only M48 M53
+M128 M129 M140 M141 M151 M174``, two at a time). Each survived its unit
+tests, and the top stage was skipped because every row carries its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 18 40
+
+   * - Row
+     - Unit tests
+     - Run time
+     - Outcome
+   * - M48
+     - ``dv/tests/ilv``
+     - 41 s
+     - survived, known issue
+   * - M53
+     - ``dv/tests/ilv``
+     - 46 s
+     - survived, known issue
+   * - M128
+     - ``dv/tests/siso``
+     - 269 s
+     - survived, known issue
+   * - M129
+     - ``dv/tests/siso``
+     - 285 s
+     - survived, known issue
+   * - M140
+     - ``dv/tests/siso``
+     - 305 s
+     - survived, known issue
+   * - M141
+     - ``dv/tests/siso``
+     - 278 s
+     - survived, known issue
+   * - M151
+     - ``dv/tests/siso``
+     - 239 s
+     - survived, proved equivalent
+   * - M174
+     - ``dv/tests/spill``
+     - 109 s
+     - survived, known issue
+
+For M53, M128 and M174 a test was looked for first. The specification
+states the refusal of a repeated position only as coming within 2·N + 8
+cycles of the check's start, and no cycle for an admission. For M128 the
+engine testbench counted the cycles of every half of the budget tests on the
+mutant, and they equal those of the design, so the cycle table of the
+decoder section does not catch it either.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1020,6 +1082,11 @@ nothing, so it only adds its own equality to the induction hypothesis.
      - ``lane_buf_r``, ``o_tag``
      - ``tag_live``, each lane's tag while it is valid, and ``lane_buf_live``,
        the select while the lane is busy
+   * - M151
+     - ``ou3_a1_r`` to ``ou5_a1_r``, ``ou6_diff0_r``, ``ou6_diff_u_r`` and
+       their next values
+     - ``ou3_a1_live`` to ``ou5_a1_live``, ``ou6_diff0_live`` and
+       ``ou6_diff_u_live``, each value while its stage is valid
    * - M152
      - ``ou4_last_r``, ``ou5_last_r``, ``ou6_last_r``
      - ``ou4_last_live`` to ``ou6_last_live``, each stage's flag while the
@@ -1152,7 +1219,14 @@ is not reached within its depth.
        placement stage or in its channel's pending slot. A ring's occupancy
        is the sum of the token updates less every return and every drop.
      - smtbmc yices, k-induction of depth 4, unbounded. Bounded from reset
-       to depth 12.
+       to depth 14.
+   * - ``jobs_once_spill_pos``
+     - fol_spill_ring with 2 channels and a ring of 256 units
+     - as ``jobs_once_spill``, and the write position of a ring-state word is
+       the sum of the token advances less every dropped burst, modulo the
+       ring size
+     - smtbmc yices, k-induction of depth 4, unbounded. The bounded task
+       ``spill_bmc`` checks it from reset to depth 14 with a free ring size.
    * - ``jobs_once_spill_cover``
      - fol_spill_ring with 2 channels
      - reaches an admitted pending slot, a token that writes the ring state
@@ -1175,13 +1249,11 @@ is not reached within its depth.
        and the reference state of every step stays off the floor
      - smtbmc yices, bounded from reset to depth 6 only
 
-``make formal`` took 596 seconds with two jobs (``JOBS=2``) on the shared
-8-core machine at a load average near 32, for 1,125 seconds of task time. The
-longest tasks were the bounded task of ``siso_ext`` (319 s), ``jobq_bmc``
-(240 s) and the job queue proof (170 s). The tasks added for the spill, the
-abort status, the covers and the datapath metrics take 238 seconds of task
-time together, and the job queue proof grew from about 25 s to 170 s with the
-4-entry queue and the abort lemmas. With the eight jobs of CI the run is
+``make formal`` took 347 seconds with two jobs (``JOBS=2``) on the shared
+8-core machine, for 641 seconds of task time, and all 18 tasks passed. The
+longest tasks were the bounded task of ``siso_ext`` (176 s), ``jobq_bmc``
+(108 s), the ``siso_ext`` proof (54 s) and the spill proof (53 s). The
+position proof ``spill_pos`` took 44 s. With the eight jobs of CI the run is
 bounded by its longest task. As a check of the harnesses, ``siso_ext`` fails
 when the inner branch totals take the a priori value, ``ilv_bij`` fails when
 the checker drops its compare with the address written in the previous
@@ -1288,6 +1360,10 @@ unit takes them, and follows one picked burst. It asserts the following:
 * ``a_ring_count``: for a picked channel, the occupancy in the ring-state
   word equals the sum of the token updates less every return taken and every
   burst dropped, whenever no return or rewind is on its way to the word.
+* ``a_ring_pos``: for the same channel, the write position in the word
+  equals the sum of the token advances less the size of every burst
+  dropped, modulo the ring size, whenever no return or rewind is on its way
+  to the word.
 
 Tokens of either channel, resets, returns of any size and queue backpressure
 stay free. The harness runs the slot phase as fol_spill does and stands in
@@ -1297,8 +1373,15 @@ is cleared. A token writes back the pending fields that it read at
 ``PH_READ``, where a reset may only set the aborted flag, and its position,
 size and occupancy are free. Finished bursts and returns are held until they
 are taken. Sequence numbers wrap after 65,536 bursts, and the harness keeps
-them from wrapping onto a burst that is still held. The write position that
-a drop rewinds is not part of the proof. Task ``spill_cover`` reaches an
+them from wrapping onto a burst that is still held. For the write position
+the ring size stays constant, every token writes a position inside the ring
+and no finished burst is larger than the ring, as in fol_spill. Task
+``spill`` proves the first three properties and ``a_ring_count`` for every
+ring size, with the position left out (harness read with ``FOL_NO_POS``).
+Task ``spill_pos`` proves all five at a ring of 256 units (two pages, the
+layout of the load test), because with a free ring size the induction step
+ran for more than five minutes without an answer. The bounded task
+``spill_bmc`` checks all five with a free ring size. Task ``spill_cover`` reaches an
 admitted pending slot at step 10 and a token that writes the ring state back
 while the picked burst waits in its slot at step 23.
 
@@ -1337,14 +1420,44 @@ channel and a priori values stay within ±31 and the ISI weight within ±4,
 which is all that fol_mf_scale and the extrinsic limit can produce. The job
 fields and the max* table are held, the outer half runs on lane 0 in beat
 pairs, and two lanes never run the same recursion. The task asserts
-``a_no_clip``, that no valid sum of an issued step exceeds ``MET_MAX``, and
+``a_no_clip``, that no valid sum of an issued step exceeds ``METRIC_MAX``, and
 ``a_ref_live``, that the reference metric of every issued step is above the
 floor. It is bounded to depth 6, which holds the first two recursion steps
 after a half starts. The first six steps take about 20 seconds, and both
 yices and abc then stalled on the seventh for more than a minute, so the
-range over a whole recursion is not proved. A proof at reduced width needs the metric and branch widths as
-parameters of fol_siso_acs, fol_siso_dp and fol_siso_out, which were not
-added. In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
+range over a whole recursion is not proved.
+
+fol_siso_acs, fol_siso_dp and fol_siso_out take the metric and branch widths
+as parameters (``METRIC_W`` and ``BRANCH_W``, 10 bits by default), and the
+harness can pin the half to the inner or the outer code (``FIXED_HALF``,
+``OUTER``). A reduced run keeps the ratios of the full size or makes them
+harder: a 7-bit metric with soft values within ±4, an ISI weight within ±1
+and max* corrections up to 2 stands for the 10-bit metric with ±31, ±4 and
+15. The reduced runs got one step further than the full size at most:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Engine
+     - Result
+   * - inner half, 6-bit metric, soft values within ±2, ISI within ±1,
+       corrections up to 1, unbounded
+     - abc pdr
+     - no answer after 4.5 minutes, stopped
+   * - inner half, 7-bit metric as above, bounded from reset
+     - abc bmc3
+     - steps 0 to 6 pass, step 6 alone took 126 s
+   * - inner half, 7-bit metric as above, bounded from reset
+     - smtbmc yices
+     - no answer for step 6 after more than a minute, stopped
+
+These runs were made by hand and are not tasks of ``make formal``. The range
+over a whole recursion would need lemmas that bound the metric differences
+between states that share a predecessor, with the floor of pruned pilot
+states and the late max* corrections taken into account, which were not
+written. In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
 ``dv/sva/fol_siso_dp_sva.sv`` check the same two limits on every step of
 every test.
 
@@ -1432,12 +1545,12 @@ load average of about 30 during the later runs.
        abort status, not completion. Task ``jobq_live`` (depth 24): FAIL,
        ``a_progress`` at step 21, 21 s.
    * - ``jobs_once_metrics``
-     - fol_siso_acs.sv:33, ``sum_b`` without ``- i_ref``
+     - fol_siso_acs.sv:38, ``sum_b`` without ``- i_ref``
      - sby prove, depth 1
      - UNKNOWN in 3 s, ``a_metric``. Task ``metrics_bmc`` (depth 3): FAIL,
        ``a_metric`` at step 1, 2 s.
    * - ``jobs_once_metrics``
-     - fol_siso_acs.sv:55, the upper clamp at 512 in place of ``MET_MAX``
+     - fol_siso_acs.sv:60, the upper clamp at 512 in place of ``METRIC_MAX``
      - sby prove, depth 1
      - UNKNOWN in 3 s, ``a_metric``. Task ``metrics_bmc`` (depth 3): FAIL,
        ``a_metric`` at step 1, 1 s.
@@ -1468,8 +1581,15 @@ load average of about 30 during the later runs.
      - UNKNOWN in 5 s, lemma ``l_count``. Task ``spill_bmc`` (depth 12)
        passes, because the rewind is written at step 11 and compared at
        step 12.
+   * - ``jobs_once_spill_pos``
+     - fol_spill_ring.sv:367, a rewind that passes the start of the ring
+       does not add the ring size back
+     - sby prove, depth 4
+     - UNKNOWN in 23 s, lemmas ``l_pos_range`` and ``l_pos``. Task
+       ``spill_bmc`` passes at depth 12 and fails at depth 16 with
+       ``a_ring_pos`` at step 13 (64 s), so its depth is now 14.
    * - ``jobs_once_dp_range_bmc``
-     - fol_siso_dp.sv:195, the inner forward pass normalizes on state 0 in
+     - fol_siso_dp.sv:205, the inner forward pass normalizes on state 0 in
        place of the reference state that follows the start state and the
        pilots
      - sby bmc, depth 6

@@ -161,12 +161,12 @@ cover points in `dv/sva/*_cov.sv`.
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %) and the lean build's top level (93.8 % of branches). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build | `make coverage` |
-| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 3 more killed by tests added for them, 9 proved equivalent, 12 listed below as known issues | `make mutants-all` |
+| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 3 more killed by tests added for them, 10 proved equivalent, 11 listed below as known issues | `make mutants-all` |
 | CI sample of 30 mutants | every survivor explained | 21 killed, 8 proved equivalent, 1 waived | `make mutants` |
-| Correctness properties | proved | 17 of 17 tasks pass: six proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
+| Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
 The link figures come from the bit-exact model. Eb/N0 counts the energy of
@@ -218,27 +218,36 @@ meet the same budget when joined (`doc/layout.rst`).
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
   below 95 % of lines (no tests or waivers were added while their redesign
-  was under way), the RAM wrappers' shape-choice functions run only at
-  elaboration and are not waived yet, the lean build misses one branch of
+  was under way), the lean build misses one branch of
   the top level, 27 (default) and 31 (lean) top-level port bits do not toggle both
   ways, and the cover points of a reprofile at a burst end and of a full ring
   are not hit. Toggle counts include the random values before reset, and
   several cover points read internal signals of fol_spill, fol_spill_wr and
   fol_jobq.
-- Mutants: 12 survivors of the campaign are not closed. M48, M129, M140, M141
-  and M151 are probably equivalent but not proved, M53, M128 and M174 only
-  move a cycle within a limit that no test checks, and M71, M180, M186 and
-  M188 need stimulus that no test makes (`dv/mutants/mutants.tsv` gives each
-  reason). The front-end units were not drawn in the campaign. M25 stays
+- Mutants: 11 survivors of the campaign are not closed. M48, M129, M140 and
+  M141 are probably equivalent but not proved. M53 and M174 only move a cycle
+  that the specification does not state, and M128 changes the cycles of no
+  half that the budget tests run. M71, M180, M186 and M188 need stimulus that
+  no test makes (`dv/mutants/mutants.tsv` gives each reason). The front-end units were not drawn in the campaign. M25 stays
   waived: it differs only if a held profile copy changes in mid-burst, which
   fol_regs never allows, and no proof was made.
+- The outer-half figures of the cycle table in the decoder section of the
+  specification are below what the engine testbench counts: 420 against 421
+  at K = 64, 550 against 552 at K = 80, 1,584 against 1,591 at K = 256 and
+  6,240 against 6,271 at K = 1,024 (`make test`, `dv/tests/siso`). The
+  inner-half figures agree.
 - Completion of every job is proved in parts. The job queue is proved at a
   depth of 4 (full queue and abort of a full queue included), while its
   bounded and progress checks run at depth 2. The spill part is proved at 2
-  channels under stated assumptions about the rest of fol_spill, without the
-  write-position rewind after a drop, and one planted fault there is caught
-  by that proof only. The state-metric range over the real datapath is
-  bounded to depth 6, and `siso_ext` still takes the metrics as free inputs.
+  channels under stated assumptions about the rest of fol_spill, and the
+  write-position rewind after a drop only at a ring of 256 units (checked to
+  depth 14 for any ring size). One planted fault there is caught by the proof
+  only. The state-metric range over the real datapath is bounded to depth 6.
+  The metric and branch widths of the datapath are now parameters, but a
+  PDR run at a 6-bit metric width did not close within 4 minutes, and bounded
+  runs at a 7-bit width took over 2 minutes for step 6, so the range over a
+  whole recursion is not proved. `siso_ext` still takes the metrics as free
+  inputs.
 - Layout: only fol_out is laid out and passes. fol_siso and fol_ilv were
   pipelined for the port budget (11.84 cycles per bit at K = 80 against
   11.81 before), and their floorplans show −2.7 ps and +92.3 ps with ideal
