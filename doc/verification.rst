@@ -1128,9 +1128,9 @@ As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without
 its observer. The M22 and M50 inductions fail when their bound is lowered to 2,300.
 Of the other campaign proofs, the M40 setup fails on M41, the M77 setup on
-M78, the M89 setup on M85, the M125 setup on M124, the M152 setup on M153
-and the M176 setup on M175, six rows that the unit tests kill, and M47, M49,
-M77, M125, M152 and M176 fail without their observers.
+M78, the M89 setup on M85, the M125 setup on M124, the M151 and M152 setups
+on M153 and the M176 setup on M175, six rows that the unit tests kill, and
+M47, M49, M77, M125, M151, M152 and M176 fail without their observers.
 
 Waiver
 ~~~~~~
