@@ -416,7 +416,12 @@ after waivers.
 The front-end units fol_acq, fol_sync, fol_fade and fol_mf miss the target
 and have no waivers or new tests yet. The lean build misses the branch where
 spill and result writes ask for the write address channel in the same cycle
-(``fol_axi_wr_arb.sv``), which only default-build tests reach. Of the 412 bits
+(``fol_axi_wr_arb.sv``), which only default-build tests reach. Since that
+run, the lean-build test ``write_paths_meet`` in ``dv/tests/top`` reaches it.
+Three channels start half a burst apart, and the memory holds AWREADY low
+for 4,000 cycles out of every 4,300, so that the result writes of one channel
+wait together with the spill writes of the next. Its own coverage data hits
+the branch 1,071 times. Of the 412 bits
 of the harness ports, 356 toggle both ways in the default build and 29 are
 waived as tied off. The other 27 (high and low address bits, some write
 strobes and length bits, ``apb_paddr[0]``, two ``apb_pprot`` bits and three
@@ -1379,7 +1384,7 @@ and no finished burst is larger than the ring, as in fol_spill. Task
 ``spill`` proves the first three properties and ``a_ring_count`` for every
 ring size, with the position left out (harness read with ``FOL_NO_POS``).
 Task ``spill_pos`` proves all five at a ring of 256 units (two pages, the
-layout of the load test), because with a free ring size the induction step
+ring size of the load test), because with a free ring size the induction step
 ran for more than five minutes without an answer. The bounded task
 ``spill_bmc`` checks all five with a free ring size. Task ``spill_cover`` reaches an
 admitted pending slot at step 10 and a token that writes the ring state back

@@ -409,6 +409,37 @@ async def zero_data_llrs(dut):
     await finish(env, traffic, run_cycles(traffic, env))
 
 
+def aw_windows(closed=4_000, opened=300):
+    """Hold AWREADY low for long stretches, so that writes of both sources wait together."""
+    while True:
+        for _ in range(closed):
+            yield True
+        for _ in range(opened):
+            yield False
+
+
+@cocotb.test()
+async def write_paths_meet(dut):
+    """Spill and result writes ask for the write address channel in the same cycle."""
+    profile = profile_with()
+    channels = [9, 10, 11]
+    env, cfg = await bring_up(dut, 26, {0: profile}, channels)
+
+    # Close AW for long stretches, so that the result writes of one channel wait
+    # together with the spill writes of the next. Keep each stretch below one
+    # half of 16 symbols (6,400 cycles here), because a half that waits longer
+    # is a staging overrun and a spill error.
+    env.mem.ram.write_if.aw_channel.set_pause_generator(aw_windows())
+
+    # Start each channel half a burst (252 samples) after the one before
+    traffic = Traffic(env, 26)
+    for index, ch in enumerate(channels):
+        offset = 252.0 * index
+        traffic.add(ch, profile, gap=(offset, offset + 1.0))
+    traffic.start(cfg)
+    await finish(env, traffic, run_cycles(traffic, env))
+
+
 @cocotb.test()
 async def spill_slverr(dut):
     """SLVERR on one spill write in mid-burst gives SPILL_ERROR, and the ring recovers."""
@@ -449,7 +480,7 @@ TOP_TESTS = [
     "zero_data_llrs",
     "spill_slverr",
 ]
-LEAN_TESTS = ["one_channel", "zero_data_llrs"]
+LEAN_TESTS = ["one_channel", "zero_data_llrs", "write_paths_meet"]
 
 
 test_top, test_top_lean = top_entries("test_top", TOP_TESTS, LEAN_TESTS, ports_only=True)

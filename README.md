@@ -161,7 +161,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build | `make coverage` |
 | Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 3 more killed by tests added for them, 10 proved equivalent, 11 listed below as known issues | `make mutants-all` |
@@ -218,8 +218,7 @@ meet the same budget when joined (`doc/layout.rst`).
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
   below 95 % of lines (no tests or waivers were added while their redesign
-  was under way), the lean build misses one branch of
-  the top level, 27 (default) and 31 (lean) top-level port bits do not toggle both
+  was under way), 27 (default) and 31 (lean) top-level port bits do not toggle both
   ways, and the cover points of a reprofile at a burst end and of a full ring
   are not hit. Toggle counts include the random values before reset, and
   several cover points read internal signals of fol_spill, fol_spill_wr and
