@@ -2,6 +2,15 @@
 
 module fol_top
   import fol_pkg::*;
+  import fol_ingress_pkg::ingress_cfg_t;
+  import fol_acq_pkg::acq_cfg_t;
+  import fol_sync_pkg::sync_cfg_t;
+  import fol_fade_pkg::fade_cfg_t;
+  import fol_mf_pkg::mf_cfg_t;
+  import fol_spill_pkg::spill_cfg_t;
+  import fol_jobq_pkg::jobq_cfg_t;
+  import fol_siso_pkg::siso_cfg_t;
+  import fol_out_pkg::out_cfg_t;
 #(
     parameter bit FADE_EN = 1'b1,
     parameter bit MAXSTAR_EN = 1'b1,
@@ -70,104 +79,117 @@ module fol_top
   localparam int FE_STAGES = FADE_EN ? 5 : 4;
 
   // Port readies, held low in reset
-  logic                             tready;
-  logic                             pready;
-  logic                             bready;
-  logic                             rready;
+  logic                               tready;
+  logic                               pready;
+  logic                               bready;
+  logic                               rready;
 
   // Configuration and control
-  cfg_t                             cfg;
-  logic       [    NUM_CH-1:0]      ch_reset;
-  evt_t                             evt;
-  logic                             init_done;
-  logic                             idle;
+  // The lean build leaves the fade fields unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_t                               cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    NUM_CH-1:0]      ch_reset;
+  evt_t                               evt;
+  logic                               init_done;
+  logic                               idle;
+
+  // Unit configuration
+  ingress_cfg_t                       ingress_cfg;
+  acq_cfg_t                           acq_cfg;
+  sync_cfg_t                          sync_cfg;
+  mf_cfg_t                            mf_cfg;
+  spill_cfg_t                         spill_cfg;
+  jobq_cfg_t                          jobq_cfg;
+  siso_cfg_t                          siso_cfg;
+  out_cfg_t                           out_cfg;
 
   // Slot pipeline
-  logic                             slot;
-  fe_tok_t                          tok_ingress;
-  fe_tok_t                          tok_acq;
-  fe_tok_t                          tok_sync;
-  fe_tok_t                          tok_fade;
-  fe_tok_t                          tok_mf;
-  fe_tok_t                          tok_spill;
+  logic                               slot;
+  fe_tok_t                            tok_ingress;
+  fe_tok_t                            tok_acq;
+  fe_tok_t                            tok_sync;
+  fe_tok_t                            tok_fade;
+  fe_tok_t                            tok_mf;
+  fe_tok_t                            tok_spill;
 
   // Profile copy holders
-  logic                             hold_acq_valid;
-  logic       [    PROF_W-1:0]      hold_acq_prof;
-  logic                             hold_acq_copy;
-  logic                             hold_rel_valid;
-  logic       [    PROF_W-1:0]      hold_rel_prof;
-  logic                             hold_rel_copy;
-  logic       [      CH_W-1:0]      overflow_ch;
+  logic                               hold_acq_valid;
+  logic         [    PROF_W-1:0]      hold_acq_prof;
+  logic                               hold_acq_copy;
+  logic                               hold_rel_valid;
+  logic         [    PROF_W-1:0]      hold_rel_prof;
+  logic                               hold_rel_copy;
+  logic         [      CH_W-1:0]      overflow_ch;
 
   // Write arbiter sources: 0 spill, 1 out
-  logic       [           1:0]      wr_aw_valid;
-  logic       [           1:0]      wr_aw_ready;
-  axi_a_t     [           1:0]      wr_aw;
-  logic       [           1:0]      wr_w_valid;
-  logic       [           1:0]      wr_w_ready;
-  axi_w_t     [           1:0]      wr_w;
-  logic       [           1:0]      wr_b_valid;
-  logic       [           1:0]      wr_b_ready;
-  logic       [           1:0][1:0] wr_b_resp;
-  axi_a_t                           m_aw;
-  axi_w_t                           m_w;
-  axi_a_t                           m_ar;
-  axi_r_t                           m_r;
-  logic                             arb_idle;
+  logic         [           1:0]      wr_aw_valid;
+  logic         [           1:0]      wr_aw_ready;
+  axi_a_t       [           1:0]      wr_aw;
+  logic         [           1:0]      wr_w_valid;
+  logic         [           1:0]      wr_w_ready;
+  axi_w_t       [           1:0]      wr_w;
+  logic         [           1:0]      wr_b_valid;
+  logic         [           1:0]      wr_b_ready;
+  logic         [           1:0][1:0] wr_b_resp;
+  axi_a_t                             m_aw;
+  axi_w_t                             m_w;
+  axi_a_t                             m_ar;
+  axi_r_t                             m_r;
+  logic                               arb_idle;
 
   // Jobs
-  logic                             job_valid;
-  logic                             job_ready;
-  job_entry_t                       job;
-  logic                             free_valid;
-  logic                             free_ready;
-  ring_free_t                       free;
-  logic                             abort_valid;
-  logic       [      CH_W-1:0]      abort_ch;
-  logic                             spill_idle;
-  logic                             jobq_idle;
-  logic                             out_idle;
+  logic                               job_valid;
+  logic                               job_ready;
+  job_entry_t                         job;
+  logic                               free_valid;
+  logic                               free_ready;
+  ring_free_t                         free;
+  logic                               abort_valid;
+  logic         [      CH_W-1:0]      abort_ch;
+  logic                               spill_idle;
+  logic                               jobq_idle;
+  logic                               out_idle;
 
   // Decoder
-  dec_job_t                         dec_job;
-  logic                             half_start;
-  logic                             half_outer;
-  logic       [    ITER_W-1:0]      iter;
-  logic                             half_done;
-  logic                             outer_done;
-  logic                             crc_ok;
-  logic                             dec_same;
-  logic                             llr_rd_en;
-  logic       [     SYM_W-1:0]      llr_rd_addr;
-  logic       [     LLR_W-1:0]      llr_rd_data;
-  logic                             apri_rd_en;
-  logic       [   CODED_W-1:0]      apri_rd_idx;
-  logic       [     EXT_W-1:0]      apri_rd_data;
-  logic                             ext_wr_en;
-  logic       [   CODED_W-1:0]      ext_wr_idx;
-  logic       [     EXT_W-1:0]      ext_wr_data;
-  logic                             dec_wr_en;
-  logic       [       K_W-1:0]      dec_wr_idx;
-  logic                             dec_wr_bit;
-  logic                             stat_busy;
-  logic                             stat_iter_done;
-  logic       [       K_W-1:0]      stat_k;
-  logic                             chk_start;
-  prof_t                            chk_prof;
-  logic                             chk_done;
-  logic                             chk_ok;
+  dec_job_t                           dec_job;
+  logic                               half_start;
+  logic                               half_outer;
+  logic         [    ITER_W-1:0]      iter;
+  logic                               half_done;
+  logic                               outer_done;
+  logic                               crc_ok;
+  logic                               dec_same;
+  logic                               llr_rd_en;
+  logic         [     SYM_W-1:0]      llr_rd_addr;
+  logic         [     LLR_W-1:0]      llr_rd_data;
+  logic                               apri_rd_en;
+  logic         [   CODED_W-1:0]      apri_rd_idx;
+  logic         [     EXT_W-1:0]      apri_rd_data;
+  logic                               ext_wr_en;
+  logic         [   CODED_W-1:0]      ext_wr_idx;
+  logic         [     EXT_W-1:0]      ext_wr_data;
+  logic                               dec_wr_en;
+  logic         [       K_W-1:0]      dec_wr_idx;
+  logic                               dec_wr_bit;
+  logic                               stat_busy;
+  logic                               stat_iter_done;
+  logic         [       K_W-1:0]      stat_k;
+  logic                               chk_start;
+  prof_t                              chk_prof;
+  logic                               chk_done;
+  logic                               chk_ok;
 
   // Results
-  logic                             res_valid;
-  logic                             res_ready;
-  res_t                             res;
-  logic                             dec_rd_en;
-  logic       [           6:0]      dec_rd_addr;
-  logic                             dec_rd_valid;
-  logic       [           7:0]      dec_rd_data;
-  logic                             bank_released;
-  logic       [COMP_IDX_W-1:0]      comp_head;
+  logic                               res_valid;
+  logic                               res_ready;
+  res_t                               res;
+  logic                               dec_rd_en;
+  logic         [           6:0]      dec_rd_addr;
+  logic                               dec_rd_valid;
+  logic         [           7:0]      dec_rd_data;
+  logic                               bank_released;
+  logic         [COMP_IDX_W-1:0]      comp_head;
 
   // Registers
   fol_regs #(
@@ -211,13 +233,79 @@ module fol_top
 
   assign idle = spill_idle && jobq_idle && out_idle && arb_idle;
 
+  // Pick each unit's fields out of the register set
+  always_comb begin
+    ingress_cfg.enable        = cfg.enable;
+    ingress_cfg.quiesce       = cfg.quiesce;
+    ingress_cfg.ch_enable     = cfg.ch_enable;
+    ingress_cfg.ch_profile    = cfg.ch_profile;
+
+    acq_cfg.preamble          = cfg.preamble;
+    acq_cfg.acq_ref           = cfg.acq_ref;
+    acq_cfg.acq_thr           = cfg.acq_thr;
+    acq_cfg.noise_shift       = cfg.noise_shift;
+    acq_cfg.prof_cur          = cfg.prof_cur;
+
+    sync_cfg.carrier_kp       = cfg.carrier_kp;
+    sync_cfg.carrier_ki       = cfg.carrier_ki;
+    sync_cfg.carrier_kr       = cfg.carrier_kr;
+    sync_cfg.timing_kp        = cfg.timing_kp;
+    sync_cfg.timing_ki        = cfg.timing_ki;
+    sync_cfg.doppler_rate_max = cfg.doppler_rate_max;
+
+    mf_cfg.mf_coef            = cfg.mf_coef;
+    mf_cfg.snr_shift          = cfg.snr_shift;
+    mf_cfg.llr_scale_max      = cfg.llr_scale_max;
+
+    spill_cfg.ring_base       = cfg.ring_base;
+    spill_cfg.ring_size       = cfg.ring_size;
+
+    jobq_cfg.ring_base        = cfg.ring_base;
+    jobq_cfg.ring_size        = cfg.ring_size;
+
+    siso_cfg.maxstar          = cfg.maxstar;
+
+    out_cfg.payload_base      = cfg.payload_base;
+    out_cfg.status_base       = cfg.status_base;
+    out_cfg.comp_base         = cfg.comp_base;
+    out_cfg.comp_log2         = cfg.comp_log2;
+    out_cfg.comp_tail         = cfg.comp_tail;
+
+    for (int index = 0; index < NUM_PROFILES; index++) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        acq_cfg.prof[index][copy].lead_len     = cfg.prof[index][copy].lead_len;
+        acq_cfg.prof[index][copy].lead_pat     = cfg.prof[index][copy].lead_pat;
+
+        mf_cfg.prof[index][copy].k             = cfg.prof[index][copy].k;
+        mf_cfg.prof[index][copy].d             = cfg.prof[index][copy].d;
+        mf_cfg.prof[index][copy].p             = cfg.prof[index][copy].p;
+        mf_cfg.prof[index][copy].lead_len      = cfg.prof[index][copy].lead_len;
+        mf_cfg.prof[index][copy].lead_pat      = cfg.prof[index][copy].lead_pat;
+        mf_cfg.prof[index][copy].pilot_pat     = cfg.prof[index][copy].pilot_pat;
+        mf_cfg.prof[index][copy].verify_thr    = cfg.prof[index][copy].verify_thr;
+
+        spill_cfg.prof[index][copy].k          = cfg.prof[index][copy].k;
+        spill_cfg.prof[index][copy].d          = cfg.prof[index][copy].d;
+        spill_cfg.prof[index][copy].p          = cfg.prof[index][copy].p;
+        spill_cfg.prof[index][copy].lead_len   = cfg.prof[index][copy].lead_len;
+        spill_cfg.prof[index][copy].lead_pat   = cfg.prof[index][copy].lead_pat;
+        spill_cfg.prof[index][copy].pilot_pat  = cfg.prof[index][copy].pilot_pat;
+        spill_cfg.prof[index][copy].gen0       = cfg.prof[index][copy].gen0;
+        spill_cfg.prof[index][copy].gen1       = cfg.prof[index][copy].gen1;
+        spill_cfg.prof[index][copy].f1         = cfg.prof[index][copy].f1;
+        spill_cfg.prof[index][copy].f2         = cfg.prof[index][copy].f2;
+        spill_cfg.prof[index][copy].iter_limit = cfg.prof[index][copy].iter_limit;
+      end
+    end
+  end
+
   // Front end
   fol_ingress #(
       .FE_STAGES(FE_STAGES)
   ) u_ingress (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
+      .i_cfg            (ingress_cfg),
       .i_s_axis_tvalid  (i_s_axis_tvalid),
       .o_s_axis_tready  (tready),
       .i_s_axis_tdata   (i_s_axis_tdata),
@@ -237,7 +325,7 @@ module fol_top
   fol_acq u_acq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
+      .i_cfg           (acq_cfg),
       .i_slot          (slot),
       .i_tok           (tok_ingress),
       .o_tok           (tok_acq),
@@ -250,17 +338,35 @@ module fol_top
   fol_sync u_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_cfg  (cfg),
+      .i_cfg  (sync_cfg),
       .i_slot (slot),
       .i_tok  (tok_acq),
       .o_tok  (tok_sync)
   );
 
   if (FADE_EN) begin : g_fade
+    fade_cfg_t fade_cfg;
+
+    // Pick the fade fields out of the register set
+    always_comb begin
+      fade_cfg.fade_shift     = cfg.fade_shift;
+      fade_cfg.fade_slope_max = cfg.fade_slope_max;
+      for (int index = 0; index < NUM_PROFILES; index++) begin
+        for (int copy = 0; copy < 2; copy++) begin
+          fade_cfg.prof[index][copy].k         = cfg.prof[index][copy].k;
+          fade_cfg.prof[index][copy].d         = cfg.prof[index][copy].d;
+          fade_cfg.prof[index][copy].p         = cfg.prof[index][copy].p;
+          fade_cfg.prof[index][copy].lead_len  = cfg.prof[index][copy].lead_len;
+          fade_cfg.prof[index][copy].lead_pat  = cfg.prof[index][copy].lead_pat;
+          fade_cfg.prof[index][copy].pilot_pat = cfg.prof[index][copy].pilot_pat;
+        end
+      end
+    end
+
     fol_fade u_fade (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_cfg  (cfg),
+        .i_cfg  (fade_cfg),
         .i_slot (slot),
         .i_tok  (tok_sync),
         .o_tok  (tok_fade)
@@ -272,7 +378,7 @@ module fol_top
   fol_mf u_mf (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
+      .i_cfg            (mf_cfg),
       .i_slot           (slot),
       .i_tok            (tok_fade),
       .o_tok            (tok_mf),
@@ -282,7 +388,7 @@ module fol_top
   fol_spill u_spill (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
+      .i_cfg            (spill_cfg),
       .i_slot           (slot),
       .i_tok            (tok_mf),
       .o_tok            (tok_spill),
@@ -315,7 +421,7 @@ module fol_top
   fol_jobq u_jobq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_cfg            (cfg),
+      .i_cfg            (jobq_cfg),
       .i_job_valid      (job_valid),
       .o_job_ready      (job_ready),
       .i_job            (job),
@@ -356,7 +462,7 @@ module fol_top
   ) u_siso (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
+      .i_cfg           (siso_cfg),
       .i_job           (dec_job),
       .i_half_start    (half_start),
       .i_half_outer    (half_outer),
@@ -412,7 +518,7 @@ module fol_top
   fol_out u_out (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_cfg           (cfg),
+      .i_cfg           (out_cfg),
       .i_res_valid     (res_valid),
       .o_res_ready     (res_ready),
       .i_res           (res),
