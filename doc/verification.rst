@@ -1254,11 +1254,11 @@ is not reached within its depth.
        and the reference state of every step stays off the floor
      - smtbmc yices, bounded from reset to depth 6 only
 
-``make formal`` took 347 seconds with two jobs (``JOBS=2``) on the shared
-8-core machine, for 641 seconds of task time, and all 18 tasks passed. The
-longest tasks were the bounded task of ``siso_ext`` (176 s), ``jobq_bmc``
-(108 s), the ``siso_ext`` proof (54 s) and the spill proof (53 s). The
-position proof ``spill_pos`` took 44 s. With the eight jobs of CI the run is
+``make formal`` took 389 seconds with two jobs (``JOBS=2``) on the shared
+8-core machine, for 722 seconds of task time, and all 18 tasks passed. The
+longest tasks were the bounded task of ``siso_ext`` (206 s), ``jobq_bmc``
+(111 s), the position proof ``spill_pos`` (83 s) and the ``siso_ext`` proof
+(66 s). With the eight jobs of CI the run is
 bounded by its longest task. As a check of the harnesses, ``siso_ext`` fails
 when the inner branch totals take the a priori value, ``ilv_bij`` fails when
 the checker drops its compare with the address written in the previous
@@ -1457,12 +1457,24 @@ and max* corrections up to 2 stands for the 10-bit metric with ±31, ±4 and
    * - inner half, 7-bit metric as above, bounded from reset
      - smtbmc yices
      - no answer for step 6 after more than a minute, stopped
+   * - inner warm-up and backward passes only, 7-bit metric as above,
+       k-induction of depth 2 with lemmas
+     - smtbmc yices
+     - no answer after 5 minutes, stopped
+   * - the same at the full 10-bit width
+     - smtbmc yices and bitwuzla
+     - no answer after 5 minutes (yices at depth 3, bitwuzla at depth 2),
+       stopped
 
-These runs were made by hand and are not tasks of ``make formal``. The range
-over a whole recursion would need lemmas that bound the metric differences
-between states that share a predecessor, with the floor of pruned pilot
-states and the late max* corrections taken into account, which were not
-written. In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
+These runs were made by hand and are not tasks of ``make formal``. The
+lemmas of the last two runs hold the stage 2 branch values to their entry,
+the corrections to the table limit, every metric to a fixed range, and the
+metric plus correction of any two states to a bounded difference. States
+with the same index bit 1 take the same two successors, so their difference
+is bounded by the ISI term and one correction. Any two states go back to such
+a pair one step earlier, which adds the largest branch difference. The
+forward passes would also need the floor of the states that a pilot prunes,
+and the outer code four steps of memory. In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
 ``dv/sva/fol_siso_dp_sva.sv`` check the same two limits on every step of
 every test.
 

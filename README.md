@@ -228,7 +228,8 @@ meet the same budget when joined (`doc/layout.rst`).
   M141 are probably equivalent but not proved. M53 and M174 only move a cycle
   that the specification does not state, and M128 changes the cycles of no
   half that the budget tests run. M71, M180, M186 and M188 need stimulus that
-  no test makes (`dv/mutants/mutants.tsv` gives each reason). The front-end units were not drawn in the campaign. M25 stays
+  no test makes (`dv/mutants/mutants.tsv` gives each reason). The front-end
+  units were not drawn in the campaign. M25 stays
   waived: it differs only if a held profile copy changes in mid-burst, which
   fol_regs never allows, and no proof was made.
 - The outer-half figures of the cycle table in the decoder section of the
@@ -244,10 +245,12 @@ meet the same budget when joined (`doc/layout.rst`).
   depth 14 for any ring size). One planted fault there is caught by the proof
   only. The state-metric range over the real datapath is bounded to depth 6.
   The metric and branch widths of the datapath are now parameters, but a
-  PDR run at a 6-bit metric width did not close within 4 minutes, and bounded
-  runs at a 7-bit width took over 2 minutes for step 6, so the range over a
-  whole recursion is not proved. `siso_ext` still takes the metrics as free
-  inputs.
+  PDR run at a 6-bit metric width did not close within 4 minutes, bounded
+  runs at a 7-bit width took over 2 minutes for step 6, and an induction with
+  lemmas on the metric differences of the inner warm-up and backward passes
+  gave no answer within 5 minutes at 7 or 10 bits. The range over a whole
+  recursion is therefore not proved. `siso_ext` still takes the metrics as
+  free inputs.
 - Layout: only fol_out is laid out and passes. fol_siso and fol_ilv were
   pipelined for the port budget (11.84 cycles per bit at K = 80 against
   11.81 before), and their floorplans show −2.7 ps and +92.3 ps with ideal
