@@ -1438,7 +1438,8 @@ harness can pin the half to the inner or the outer code (``FIXED_HALF``,
 ``OUTER``). A reduced run keeps the ratios of the full size or makes them
 harder: a 7-bit metric with soft values within ±4, an ISI weight within ±1
 and max* corrections up to 2 stands for the 10-bit metric with ±31, ±4 and
-15. The reduced runs got one step further than the full size at most:
+15. No reduced run closed, and the bounded ones got one step further than
+the full size:
 
 .. list-table::
    :header-rows: 1
@@ -1466,15 +1467,18 @@ and max* corrections up to 2 stands for the 10-bit metric with ±31, ±4 and
      - no answer after 5 minutes (yices at depth 3, bitwuzla at depth 2),
        stopped
 
-These runs were made by hand and are not tasks of ``make formal``. The
-lemmas of the last two runs hold the stage 2 branch values to their entry,
-the corrections to the table limit, every metric to a fixed range, and the
-metric plus correction of any two states to a bounded difference. States
-with the same index bit 1 take the same two successors, so their difference
-is bounded by the ISI term and one correction. Any two states go back to such
-a pair one step earlier, which adds the largest branch difference. The
-forward passes would also need the floor of the states that a pilot prunes,
-and the outer code four steps of memory. In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
+These runs were made by hand and are not tasks of ``make formal``, and the
+lemma harness of the last two was not kept. Its lemmas held the stage 2
+branch values to their entry, the corrections to the table limit, every
+metric to a fixed range, and the metric plus correction of any two states to
+a bounded difference. States with the same index bit 1 take the same two
+successors, so their difference is bounded by the ISI term and one
+correction. Any two states go back to such a pair one step earlier, which
+adds the largest branch difference. The forward passes would also need the
+floor of the states that a pilot prunes, and the outer code four steps of
+memory.
+
+In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
 ``dv/sva/fol_siso_dp_sva.sv`` check the same two limits on every step of
 every test.
 
