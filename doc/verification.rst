@@ -970,8 +970,10 @@ mutant, where it fails.
 
 The eight open rows were run again one by one on the RTL with the width
 parameters of the engine datapath (``mutants.py run --all --only M48 M53
-M128 M129 M140 M141 M151 M174``, two at a time). Each survived its unit
-tests, and the top stage was skipped because every row carries its reason.
+M128 M129 M140 M141 M151 M174``, two at a time), and once more after the
+per-unit configuration ports were merged. Each survived its unit tests both
+times, and the top stage was skipped because every row carries its reason.
+The times below are those of the second run.
 
 .. list-table::
    :header-rows: 1
@@ -983,35 +985,35 @@ tests, and the top stage was skipped because every row carries its reason.
      - Outcome
    * - M48
      - ``dv/tests/ilv``
-     - 41 s
+     - 45 s
      - survived, known issue
    * - M53
      - ``dv/tests/ilv``
-     - 46 s
+     - 44 s
      - survived, known issue
    * - M128
      - ``dv/tests/siso``
-     - 269 s
+     - 256 s
      - survived, known issue
    * - M129
      - ``dv/tests/siso``
-     - 285 s
+     - 225 s
      - survived, known issue
    * - M140
      - ``dv/tests/siso``
-     - 305 s
+     - 206 s
      - survived, known issue
    * - M141
      - ``dv/tests/siso``
-     - 278 s
+     - 221 s
      - survived, known issue
    * - M151
      - ``dv/tests/siso``
-     - 239 s
+     - 224 s
      - survived, proved equivalent
    * - M174
      - ``dv/tests/spill``
-     - 109 s
+     - 90 s
      - survived, known issue
 
 For M53, M128 and M174 a test was looked for first. The specification
@@ -1601,14 +1603,15 @@ load average of about 30 during the later runs.
      - sby prove, depth 4
      - UNKNOWN in 5 s, lemma ``l_count``. Task ``spill_bmc`` (depth 12)
        passes, because the rewind is written at step 11 and compared at
-       step 12.
+       step 12. At its present depth of 14 it fails, ``a_ring_count`` at
+       step 13, 25 s.
    * - ``jobs_once_spill_pos``
      - fol_spill_ring.sv:367, a rewind that passes the start of the ring
        does not add the ring size back
      - sby prove, depth 4
      - UNKNOWN in 23 s, lemmas ``l_pos_range`` and ``l_pos``. Task
-       ``spill_bmc`` passes at depth 12 and fails at depth 16 with
-       ``a_ring_pos`` at step 13 (64 s), so its depth is now 14.
+       ``spill_bmc`` passes at depth 12 and fails with ``a_ring_pos`` at
+       step 13, so its depth is now 14, where it fails in 27 s.
    * - ``jobs_once_dp_range_bmc``
      - fol_siso_dp.sv:205, the inner forward pass normalizes on state 0 in
        place of the reference state that follows the start state and the
@@ -1723,9 +1726,11 @@ as follows:
   completion.
 * No proof reported a counterexample from reset at its own depth. Every
   proof now has a bounded task from reset without lemmas, which fails on
-  every planted fault above except the three ``ilv_bij`` faults. Those need
-  more than the 168-cycle map sweep, which no bounded run reaches at full
-  size, and ``test_ilv`` catches the first two.
+  every planted fault above except the three ``ilv_bij`` faults and the
+  later ``PH_OP_LAST``. The ``ilv_bij`` faults need more than the 168-cycle
+  map sweep, which no bounded run reaches at full size, and ``test_ilv``
+  catches the first two. The first token read of the spill harness comes at
+  step 18, past the depth of ``spill_bmc``.
 * ``a_one_outcome`` in fol_spill_ring could not fail. It now counts the
   outcomes of each offer independently of the event outputs and fires on a
   lost pending-slot placement.
