@@ -1463,7 +1463,8 @@ the full size:
    * - inner warm-up and backward passes only, 7-bit metric as above,
        k-induction of depth 2 with lemmas
      - smtbmc yices
-     - no answer after 5 minutes, stopped
+     - no answer after 5 minutes, with the max* table or without it
+       (``MAXSTAR_EN`` = 0), stopped
    * - the same at the full 10-bit width
      - smtbmc yices and bitwuzla
      - no answer after 5 minutes (yices at depth 3, bitwuzla at depth 2),
