@@ -42,7 +42,9 @@ module fol_ingress
   localparam logic [SLOT_CNT_W-1:0] PHASE_LAST = SLOT_CNT_W'(SLOT_CYCLES - 1);
   localparam logic [SLOT_CNT_W-1:0] PHASE_SNAP = SLOT_CNT_W'(0);
   localparam logic [SLOT_CNT_W-1:0] PHASE_PICK = SLOT_CNT_W'(1);
-  localparam logic [SLOT_CNT_W-1:0] PHASE_READ = SLOT_CNT_W'(2);
+  // Read the record in the cycle before the slot edge, because the read data
+  // is valid for that one cycle and fol_acq takes the token at the edge
+  localparam logic [SLOT_CNT_W-1:0] PHASE_READ = PHASE_LAST - 1'b1;
 
   typedef struct packed {
     logic [CH_W-1:0] ch;
@@ -346,6 +348,17 @@ module fol_ingress
     $error(
         "fol_ingress: write-back token does not match the token issued %0d slots ago", FE_STAGES
     );
+
+  // Check that the token takes the record in the cycle after its read
+  logic ram_read_r;
+
+  always_ff @(posedge i_clk) begin
+    ram_read_r <= ram_en && !ram_we;
+  end
+
+  a_rec_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r && tok_valid_r |-> ram_read_r)
+  else $error("fol_ingress: token of channel %0d issued without a record read", tok_ch_r);
 
   a_fifo_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= FIFO_CNT_W'(FIFO_DEPTH))

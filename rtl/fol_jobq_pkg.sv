@@ -59,22 +59,24 @@ package fol_jobq_pkg;
   } ord_tok_t;
 
   // Header bits that fol_jobq reads. The fetch passes on only these, so the
-  // flops of the other header bits have no load and are removed.
+  // flops of the other header bits have no load and are removed. The bits
+  // above K, the spilled-symbol count, f1 and f2 are ignored, also by the
+  // header check.
   localparam hdr_t HDR_READ_MASK = '{
       timing: '1,
       freq: '1,
       isi_w: '1,
       snr: '1,
       pilot_pat: '1,
-      f2: '1,
-      f1: '1,
+      f2: 16'(2 ** QPP_W - 1),
+      f1: 16'(2 ** QPP_W - 1),
       gen1: 8'(2 ** GEN_W - 1),
       gen0: 8'(2 ** GEN_W - 1),
       iter_state: 8'h3F,
       p: 8'h1F,
       d: '1,
-      k: '1,
-      num_syms: '1,
+      k: 16'(2 ** K_W - 1),
+      num_syms: 16'(2 ** SYM_W - 1),
       default: '0
   };
 

@@ -14,6 +14,8 @@ module fol_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
+  logic [WIDTH-1:0] rd_data;
+
 `ifdef FOL_ASAP7_MACROS
   // Arrays above this size go to ASAP7 macros in synthesis
   localparam int FLOP_MAX_BITS = 4096;
@@ -85,7 +87,7 @@ module fol_ram_1r1w #(
       end
     end
 
-    assign o_rd_data = rd_data_r;
+    assign rd_data = rd_data_r;
   end
 
 `ifdef FOL_ASAP7_MACROS
@@ -244,9 +246,9 @@ module fol_ram_1r1w #(
         end
       end
 
-      assign o_rd_data = lane_data[rd_lane_r];
+      assign rd_data = lane_data[rd_lane_r];
     end else begin : g_one_lane
-      assign o_rd_data = lane_data[0];
+      assign rd_data = lane_data[0];
     end
 
     always_ff @(posedge i_clk) begin
@@ -298,6 +300,27 @@ module fol_ram_1r1w #(
       end
     end
   end
+`endif
+
+`ifdef SYNTHESIS
+  assign o_rd_data = rd_data;
+`else
+  // Read data is valid only in the cycle after a read. Show noise in every
+  // other cycle so that a user relying on the output holding fails in
+  // simulation, because a macro defines nothing else.
+  localparam int NOISE_WORDS = (WIDTH + 31) / 32;
+
+  logic                      rd_valid_r;
+  logic [NOISE_WORDS*32-1:0] noise_r;
+
+  always_ff @(posedge i_clk) begin
+    rd_valid_r <= i_rd_en;
+    for (int w = 0; w < NOISE_WORDS; w++) begin
+      noise_r[w*32+:32] <= $urandom;
+    end
+  end
+
+  assign o_rd_data = rd_valid_r ? rd_data : noise_r[WIDTH-1:0];
 `endif
 
 `ifndef SYNTHESIS

@@ -13,6 +13,8 @@ module fol_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  logic [WIDTH-1:0] rdata;
+
 `ifdef FOL_ASAP7_MACROS
   // Arrays above this size go to ASAP7 macros in synthesis, and so do smaller
   // ones that a shape tiles with no spare bit
@@ -87,7 +89,7 @@ module fol_ram_sp #(
 `endif
 
   if (!USE_MACRO) begin : g_flops
-    // Behavioral array; a write returns no read data, like the ASAP7 macros
+    // Behavioral array
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
@@ -101,7 +103,7 @@ module fol_ram_sp #(
       end
     end
 
-    assign o_rdata = rdata_r;
+    assign rdata = rdata_r;
   end
 
 `ifdef FOL_ASAP7_MACROS
@@ -151,7 +153,7 @@ module fol_ram_sp #(
     for (genvar c = 0; c < COLS; c++) begin : g_rdata
       assign rdata_pad[c*M_WIDTH+:M_WIDTH] = tile_rdata[row_r][c];
     end
-    assign o_rdata = rdata_pad[WIDTH-1:0];
+    assign rdata = rdata_pad[WIDTH-1:0];
 
     // Tile the macros
     for (genvar r = 0; r < ROWS; r++) begin : g_tile_row
@@ -295,6 +297,27 @@ module fol_ram_sp #(
       end
     end
   end
+`endif
+
+`ifdef SYNTHESIS
+  assign o_rdata = rdata;
+`else
+  // Read data is valid only in the cycle after a read. Show noise in every
+  // other cycle so that a user relying on the output holding fails in
+  // simulation, because a macro defines nothing else.
+  localparam int NOISE_WORDS = (WIDTH + 31) / 32;
+
+  logic                      rd_valid_r;
+  logic [NOISE_WORDS*32-1:0] noise_r;
+
+  always_ff @(posedge i_clk) begin
+    rd_valid_r <= i_en && !i_we;
+    for (int w = 0; w < NOISE_WORDS; w++) begin
+      noise_r[w*32+:32] <= $urandom;
+    end
+  end
+
+  assign o_rdata = rd_valid_r ? rdata : noise_r[WIDTH-1:0];
 `endif
 
 `ifndef SYNTHESIS

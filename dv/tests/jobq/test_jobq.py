@@ -113,11 +113,20 @@ def decode_outcome(job):
     raise AssertionError("unreachable")
 
 
+# Header bits that the decoder uses; every bit above them is ignored
+USED_BITS = {"k": 0x7FF, "num_syms": 0xFFF, "f1": 0xFFF, "f2": 0xFFF}
+
+
+def used(hdr, name):
+    return hdr[name] & USED_BITS.get(name, 0xFFFF)
+
+
 def header_fits(hdr):
     """The header rule of the jobs section: sizes the decoder can hold."""
-    n = 2 * (hdr["k"] + 20)
-    return (64 <= hdr["k"] <= 1024 and hdr["k"] % 8 == 0 and hdr["num_syms"] <= BANK_SYMS
-            and hdr["f1"] < n and hdr["f2"] < n)
+    k = used(hdr, "k")
+    n = 2 * (k + 20)
+    return (64 <= k <= 1024 and k % 8 == 0 and used(hdr, "num_syms") <= BANK_SYMS
+            and used(hdr, "f1") < n and used(hdr, "f2") < n)
 
 
 def expected_result(job, aborts):
@@ -138,7 +147,7 @@ def expected_result(job, aborts):
     return {
         "ch": job.ch, "status": OK if crc_ok else CRC_FAIL, "seq": job.seq,
         "iterations": iterations, "crc_ok": crc_ok, "early_stop": early, "decoded": 1,
-        "k": hdr["k"], "num_syms": hdr["num_syms"], "snr": hdr["snr"], "freq": hdr["freq"],
+        "k": used(hdr, "k"), "num_syms": used(hdr, "num_syms"), "snr": hdr["snr"], "freq": hdr["freq"],
         "timing": hdr["timing"],
     }
 
@@ -370,9 +379,9 @@ class Env:
             assert not (self.quiesced and self.cycle > self.quiesced_at + 2), (
                 f"job {tag} started while quiesced")
             checks = {
-                "k": hdr["k"], "num_syms": hdr["num_syms"], "d": hdr["d"], "p": hdr["p"],
+                "k": used(hdr, "k"), "num_syms": used(hdr, "num_syms"), "d": hdr["d"], "p": hdr["p"],
                 "pilot_pat": hdr["pilot_pat"], "start_state": (hdr["iter_state"] >> 4) & 3,
-                "gen0": hdr["gen0"], "gen1": hdr["gen1"], "f2": hdr["f2"],
+                "gen0": hdr["gen0"], "gen1": hdr["gen1"], "f2": used(hdr, "f2"),
                 "iter_limit": hdr["iter_state"] & 15, "isi_w": hdr["isi_w"],
             }
             for name, want in checks.items():
@@ -611,6 +620,36 @@ async def errors_and_flags(dut):
     await env.run()
     counts = env.check()
     assert counts.get(SPILL_ERROR) == 1 and counts.get(ABORTED) == 2 and counts.get(FETCH_ERROR) == 4
+
+
+@cocotb.test()
+async def header_high_bits(dut):
+    """Header bits above the used widths of K, spilled symbols, f1 and f2 are ignored (M6)."""
+    ring_size = 1
+    await reset(dut, ring_size)
+    rng = random.Random(303)
+    plan = [(ch, 120 + 40 * ch, {"at": 8 * ch}) for ch in range(6)]
+    jobs = ring_jobs(rng, ring_size, plan)
+
+    # Set high bits over valid low bits, and once over a K that stays out of range
+    jobs[0].header["k"] |= 0xF800
+    jobs[1].header["num_syms"] |= 0xF000
+    jobs[2].header["f1"] |= 0xF000
+    jobs[3].header["f2"] |= 0x8000
+    jobs[4].header["k"] |= 0x0800
+    jobs[4].header["f2"] |= 0x1000
+    jobs[5].header["k"] = 0x8000 | 1032
+    for job in jobs:
+        dut._log.info("job %d: K %#06x, symbols %#06x, f1 %#06x, f2 %#06x, fits %s", job.tag, job.header["k"],
+                      job.header["num_syms"], job.header["f1"], job.header["f2"], header_fits(job.header))
+
+    env = Env(dut, rng, ring_size, jobs, max_cycles=60_000)
+    await env.run()
+    counts = env.check()
+    dut._log.info("header_high_bits: results %s", {STATUS_NAME[k]: v for k, v in counts.items()})
+    assert counts.get(FETCH_ERROR) == 1, f"expected one FETCH_ERROR, got {counts}"
+    for job in jobs[:5]:
+        assert job.result["decoded"] == 1, f"job {job.tag} with high header bits was not decoded"
 
 
 @cocotb.test()

@@ -1,6 +1,6 @@
 // Memory macro models for the mapped RAM wrappers
 
-// Single-port macro, read data held until the next read
+// Single-port macro, read data valid in the cycle after a read only
 module fol_tb_sp_macro #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 8
@@ -14,21 +14,33 @@ module fol_tb_sp_macro #(
 );
 
   logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] data_r;
+  logic             valid_r;
+  logic [WIDTH-1:0] noise;
 
   always_ff @(posedge clk) begin
+    valid_r <= ce_in && !we_in;
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
       end else begin
-        rd_out <= mem[addr_in];
+        data_r <= mem[addr_in];
       end
     end
   end
 
+  // Scramble the output in every other cycle
+  fol_tb_macro_noise #(.WIDTH(WIDTH)) u_noise (
+      .clk  (clk),
+      .noise(noise)
+  );
+
+  assign rd_out = valid_r ? data_r : noise;
+
 endmodule
 
-// One-read one-write macro with a bit write mask, read data held until the
-// next read
+// One-read one-write macro with a bit write mask, read data valid in the
+// cycle after a read only
 module fol_tb_rf_macro #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 8
@@ -52,11 +64,46 @@ module fol_tb_rf_macro #(
     end
   end
 
+  logic [WIDTH-1:0] data_r;
+  logic             valid_r;
+  logic [WIDTH-1:0] noise;
+
   always_ff @(posedge rclk) begin
+    valid_r <= ren_in;
     if (ren_in) begin
-      rdata_out <= mem[raddr_in];
+      data_r <= mem[raddr_in];
     end
   end
+
+  // Scramble the output in every other cycle
+  fol_tb_macro_noise #(.WIDTH(WIDTH)) u_noise (
+      .clk  (rclk),
+      .noise(noise)
+  );
+
+  assign rdata_out = valid_r ? data_r : noise;
+
+endmodule
+
+// Fresh pseudo-random word in every cycle
+module fol_tb_macro_noise #(
+    parameter int WIDTH = 8
+) (
+    input  logic             clk,
+    output logic [WIDTH-1:0] noise
+);
+
+  localparam int WORDS = (WIDTH + 31) / 32;
+
+  logic [WORDS*32-1:0] noise_r;
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < WORDS; w++) begin
+      noise_r[w*32+:32] <= $urandom;
+    end
+  end
+
+  assign noise = noise_r[WIDTH-1:0];
 
 endmodule
 

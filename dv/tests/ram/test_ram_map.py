@@ -85,9 +85,11 @@ async def ram_random(dut):
         await FallingEdge(dut.i_clk)
     dut._log.info("ram_random: %d words written", depth)
 
-    # Mix reads and writes, the output holds between reads
+    # Mix reads and writes; read data is valid in the cycle after a read only
     held = None
     reads = 0
+    idle = 0
+    idle_held = 0
     for cycle in range(CYCLES):
         read = rng.random() < 0.6
         write = rng.random() < 0.5
@@ -111,16 +113,23 @@ async def ram_random(dut):
             dut.i_wr_data.value = data
         await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
+        got = int((dut.o_rdata if single else dut.o_rd_data).value)
         if read:
             held = memory[rd_addr]
             reads += 1
+            assert got == held, f"cycle {cycle}: read {got:#x}, expected {held:#x}"
+        elif held is not None:
+            idle += 1
+            idle_held += got == held
         if write:
             memory[wr_addr] = data
-        if held is not None:
-            got = int((dut.o_rdata if single else dut.o_rd_data).value)
-            assert got == held, f"cycle {cycle}: read {got:#x}, expected {held:#x}"
     assert reads > CYCLES // 3, "too few reads to mean anything"
     dut._log.info("ram_random: %d reads checked over %d cycles", reads, CYCLES)
+
+    # Check that the output did not hold the last read word between reads
+    dut._log.info("ram_random: output equal to the last read word in %d of %d other cycles", idle_held, idle)
+    assert idle > CYCLES // 10, "too few cycles without a read to mean anything"
+    assert idle_held * 8 < idle, f"output held the last read word in {idle_held} of {idle} cycles"
 
 
 @pytest.mark.parametrize("case", sorted(CASES))

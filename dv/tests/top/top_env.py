@@ -887,25 +887,38 @@ class Env:
 
 PORTS_ONLY_ARGS = runner.PORTS_ONLY_ARGS
 
+# Macro models of the mapped RAM wrappers
+MACRO_MODELS = runner.ROOT / "dv" / "tests" / "ram" / "fol_tb_macros.sv"
+MACRO_ARGS = ["-DFOL_ASAP7_MACROS", "-Wno-MULTITOP"]
 
-def run_top(test_module, testcase, lean=False, ports_only=True):
+
+def run_top(test_module, testcase, lean=False, ports_only=True, macros=False):
     """Build fol_tb_top in the full or the lean build and run one cocotb test of test_module.
 
     With ports_only only the harness ports are visible to the test, which
-    simulates several times faster, in a build folder of its own.
+    simulates several times faster, in a build folder of its own. With macros
+    the RAM wrappers are mapped to the macro models as in synthesis.
     """
     features = 0 if lean else 1
     build_name = "top/lean" if lean else "top/full"
+    sources = runner.rtl_files("fol_lean.f" if lean else "fol.f") + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"]
+    extra_args = list(PORTS_ONLY_ARGS) if ports_only else []
+    if ports_only:
+        build_name += "_ports"
+    if macros:
+        sources.append(MACRO_MODELS)
+        extra_args += MACRO_ARGS
+        build_name += "_macros"
     runner.run(
         toplevel="fol_tb_top",
-        sources=runner.rtl_files("fol_lean.f" if lean else "fol.f") + [runner.ROOT / "dv" / "tb" / "fol_tb_top.sv"],
+        sources=sources,
         test_module=test_module,
         test_dir=Path(__file__).parent,
-        build_name=f"{build_name}_ports" if ports_only else build_name,
+        build_name=build_name,
         parameters={"FADE_EN": 0, "MAXSTAR_EN": 0} if lean else {},
         testcase=testcase,
         extra_env={"FOL_FADE_EN": str(features), "FOL_MAXSTAR_EN": str(features)},
-        extra_args=PORTS_ONLY_ARGS if ports_only else None,
+        extra_args=extra_args or None,
     )
 
 
@@ -922,3 +935,15 @@ def top_entries(test_module, testcases, lean_testcases=None, ports_only=True):
         run_top(test_module, testcase, lean=True, ports_only=ports_only)
 
     return full, lean
+
+
+def macro_entries(test_module, testcases):
+    """Pytest function that runs testcases on the macro-mapped default and lean builds."""
+    import pytest
+
+    @pytest.mark.parametrize("lean", [False, True], ids=["full", "lean"])
+    @pytest.mark.parametrize("testcase", testcases)
+    def macros(testcase, lean):
+        run_top(test_module, testcase, lean=lean, macros=True)
+
+    return macros
