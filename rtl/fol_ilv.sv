@@ -516,6 +516,17 @@ module fol_ilv
   a_half_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_half_done |-> rd_idx_r == n_r)
   else $error("fol_ilv: half ended after %0d of %0d reads", rd_idx_r, n_r);
+
+  // Check that flushed bytes are compared in the cycle after their read
+  logic dec_read_r;
+
+  always_ff @(posedge i_clk) begin
+    dec_read_r <= dec_ram_rd_en;
+  end
+
+  a_flush_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fl_chk_r |-> dec_read_r)
+  else $error("fol_ilv: decision byte %0d compared without its read", fl_chk_addr_r);
 `endif
 
 endmodule

@@ -266,6 +266,17 @@ module fol_ilv_chk
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done)
   else $error("fol_ilv_chk: done held");
+
+  // Check that map bits are tested in the cycle after their read
+  logic map_read_r;
+
+  always_ff @(posedge i_clk) begin
+    map_read_r <= i_rst_n && gen_rd;
+  end
+
+  a_map_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_r |-> map_read_r)
+  else $error("fol_ilv_chk: map bit of position %0d tested without its read", chk_addr_r);
 `endif
 
 endmodule

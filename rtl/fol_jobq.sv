@@ -768,6 +768,17 @@ module fol_jobq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(i_llr_rd_en && bank_wr_en && (dec_bank_r == cur_bank_r)))
   else $error("fol_jobq: working bank read and written in one cycle");
+
+  // Check that the head entry is taken in the cycle after its read
+  logic q_read_r;
+
+  always_ff @(posedge i_clk) begin
+    q_read_r <= q_rd_en;
+  end
+
+  a_head_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r == HEAD_READ |-> q_read_r)
+  else $error("fol_jobq: head entry taken without a read in the cycle before");
 `endif
 
 endmodule

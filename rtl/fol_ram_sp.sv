@@ -308,7 +308,10 @@ module fol_ram_sp #(
   localparam int NOISE_WORDS = (WIDTH + 31) / 32;
 
   logic                      rd_valid_r;
+  // The noise is drawn in whole words, and the bits above WIDTH go unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NOISE_WORDS*32-1:0] noise_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     rd_valid_r <= i_en && !i_we;

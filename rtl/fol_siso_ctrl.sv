@@ -615,6 +615,25 @@ module fol_siso_ctrl
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_half_start |-> (state_r == HALF_IDLE))
   else $error("fol_siso_ctrl: half started while busy");
+
+  // Check that LLR and a priori data are taken in the cycle after their read
+  logic llr_read_r;
+  logic apri_read_r;
+
+  always_ff @(posedge i_clk) begin
+    llr_read_r  <= o_llr_rd_en;
+    apri_read_r <= o_apri_rd_en;
+  end
+
+  a_llr_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lq_write_r && !cfg_r.outer |-> llr_read_r)
+  else $error("fol_siso_ctrl: buffer entry written without its LLR read");
+
+  a_apri_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lq_hold_r || (lq_write_r && (cfg_r.outer || (!cfg_r.iter0 && lq_store_r && !lq_pilot_r))))
+    |-> apri_read_r)
+  else $error("fol_siso_ctrl: a priori value taken without its read");
 `endif
 
 endmodule

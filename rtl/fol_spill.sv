@@ -51,7 +51,8 @@ module fol_spill
   localparam logic [SLOT_CNT_W-1:0] PH_DIV_INIT = SLOT_CNT_W'(1);
   localparam logic [SLOT_CNT_W-1:0] PH_DIV_LAST = SLOT_CNT_W'(1 + DIV_STEPS);
   localparam logic [SLOT_CNT_W-1:0] PH_SYMS = SLOT_CNT_W'(2 + DIV_STEPS);
-  localparam logic [SLOT_CNT_W-1:0] PH_LOAD = SLOT_CNT_W'(15);
+  // The ring word is valid only in the cycle after its read at PH_READ
+  localparam logic [SLOT_CNT_W-1:0] PH_LOAD = PH_READ + 1'b1;
   localparam logic [SLOT_CNT_W-1:0] PH_CALC = SLOT_CNT_W'(16);
   localparam logic [SLOT_CNT_W-1:0] PH_NEXT = SLOT_CNT_W'(17);
   localparam logic [SLOT_CNT_W-1:0] PH_HDR = SLOT_CNT_W'(19);
@@ -541,6 +542,24 @@ module fol_spill
   a_tokjob_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_final |-> !tokjob_valid_r)
   else $error("fol_spill: lost-final job overwritten");
+
+  // Check that staging words are merged in the cycle after their read, and
+  // that the write engine gets the port when it reads
+  logic stage_read_r;
+
+  always_ff @(posedge i_clk) begin
+    stage_read_r <= stage_en && !stage_we;
+  end
+
+  a_stage_merge_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   stage_put_r && stage_pos_r != '0 |-> stage_read_r)
+  else $error("fol_spill: staging word of channel %0d merged without its read", tok_r.ch);
+
+  a_stage_engine_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   eng_stage_rd |-> stage_en && !stage_we && stage_addr == eng_stage_addr)
+  else $error("fol_spill: staging read of the write engine lost the port");
 `endif
 
 endmodule

@@ -496,6 +496,22 @@ module fol_spill_ring
       o_job.hdr_off
   ))
   else $error("fol_spill_ring: pending entry changed while offered");
+
+  // Check that ring-state words are taken in the cycle after their read
+  logic ring_read_r;
+
+  always_ff @(posedge i_clk) begin
+    ring_read_r <= ring_en && !ring_we;
+  end
+
+  a_op_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_step_r == 2'd1 |-> ring_read_r)
+  else $error("fol_spill_ring: access of channel %0d took a word it did not read", op_ch_r);
+
+  a_tok_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_tok_valid && i_phase == PH_READ + 1'b1 |-> ring_read_r)
+  else $error("fol_spill_ring: token of channel %0d not read at PH_READ", i_tok_ch);
 `endif
 
 endmodule

@@ -382,6 +382,18 @@ module fol_spill_wr
       o_w
   ))
   else $error("fol_spill_wr: W changed while stalled");
+
+  // Check that a half is captured in the cycle after its staging read
+  logic stage_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    stage_rd_r <= o_stage_rd;
+  end
+
+  a_half_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == ENG_DATA && !cur_r.is_hdr |-> stage_rd_r)
+  else $error("fol_spill_wr: half of channel %0d captured without its staging read", cur_r.ch);
 `endif
 
 endmodule

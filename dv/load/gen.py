@@ -1,5 +1,6 @@
 """Load test stimulus and expected results."""
 
+import fcntl
 import hashlib
 import inspect
 import json
@@ -348,8 +349,19 @@ def fingerprint(case):
 
 
 def model_results(name, case, profiles, channels, cfg, total, out_dir, workers):
-    """Samples and expected jobs of every channel, kept in the run folder until the inputs change."""
-    cache = out_dir / "model.pkl"
+    """Samples and expected jobs of every channel, kept beside the run folders until the inputs change.
+
+    Runs of one case on other builds of the bench share the results, and the
+    first to start computes them while the others wait on the lock.
+    """
+    cache_dir = out_dir.parent / "model"
+    cache_dir.mkdir(parents=True, exist_ok=True)
+    with open(cache_dir / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return cached_model_results(name, case, profiles, channels, cfg, total, cache_dir / f"{name}.pkl", workers)
+
+
+def cached_model_results(name, case, profiles, channels, cfg, total, cache, workers):
     stamp = fingerprint(case)
     if cache.exists():
         saved = pickle.loads(cache.read_bytes())

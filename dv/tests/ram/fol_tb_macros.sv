@@ -13,7 +13,7 @@ module fol_tb_sp_macro #(
     output logic [        WIDTH-1:0] rd_out
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem     [DEPTH];
   logic [WIDTH-1:0] data_r;
   logic             valid_r;
   logic [WIDTH-1:0] noise;
@@ -30,7 +30,9 @@ module fol_tb_sp_macro #(
   end
 
   // Scramble the output in every other cycle
-  fol_tb_macro_noise #(.WIDTH(WIDTH)) u_noise (
+  fol_tb_macro_noise #(
+      .WIDTH(WIDTH)
+  ) u_noise (
       .clk  (clk),
       .noise(noise)
   );
@@ -76,7 +78,9 @@ module fol_tb_rf_macro #(
   end
 
   // Scramble the output in every other cycle
-  fol_tb_macro_noise #(.WIDTH(WIDTH)) u_noise (
+  fol_tb_macro_noise #(
+      .WIDTH(WIDTH)
+  ) u_noise (
       .clk  (rclk),
       .noise(noise)
   );

@@ -17,6 +17,7 @@ from top_env import (
     front_end_config,
     model_spills,
     now_cycles,
+    macro_entries,
     top_entries,
 )
 
@@ -823,3 +824,4 @@ TESTS = [
 
 
 test_resets, test_resets_lean = top_entries("test_resets", TESTS)
+test_resets_macros = macro_entries("test_resets", ["channel_reset_in_burst", "channel_reset_in_decoder"])

@@ -16,6 +16,7 @@ from top_env import (
     front_end_config,
     model_spills,
     spilled_symbols,
+    macro_entries,
     top_entries,
 )
 
@@ -453,3 +454,4 @@ LEAN_TESTS = ["one_channel", "zero_data_llrs"]
 
 
 test_top, test_top_lean = top_entries("test_top", TOP_TESTS, LEAN_TESTS, ports_only=True)
+test_top_macros = macro_entries("test_top", ["one_channel"])
