@@ -204,6 +204,52 @@ push holds the read of the next head entry off for one cycle.
      -
      - 157,888
 
+Read timing
+~~~~~~~~~~~
+
+The read data of every RAM wrapper is valid only in the cycle after the read.
+In any other cycle, including idle cycles and the cycles after a write, the
+output is undefined, because the ASAP7 macros define nothing more. A unit
+that needs a word later must capture it in that cycle. Every user takes its
+read data in the cycle after the read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - RAM
+     - Where the read data is taken
+   * - Channel context
+     - The record is read in the cycle before the slot edge, and fol_acq
+       takes the token, record included, at that edge.
+   * - Soft-symbol staging
+     - The merge of a new symbol writes the word back in the cycle after its
+       read, and the AXI write engine of fol_spill captures a half in the
+       cycle after its read.
+   * - Ring state and pending slots
+     - fol_spill loads the word at the phase after ``PH_READ``, and the
+       returns, rewinds, pending-slot writes and admissions capture it in
+       the second step of their access.
+   * - Job queue
+     - The head entry is captured in ``HEAD_READ``, the cycle after its read.
+       A push in that cycle is written at the next edge and cannot disturb it.
+   * - Working banks, extrinsic store
+     - fol_siso writes each LLR and a priori value into its input buffer in
+       the cycle after the read, and keeps the first a priori value of an
+       outer step in a register.
+   * - Decision bank
+     - The flush compares each byte in the cycle after its read, and fol_out
+       takes payload bytes only while ``o_dec_rd_valid`` is high.
+   * - Check map, forward metrics, input buffers
+     - The checker and the engine datapath use the word in the stage after
+       the read.
+
+In simulation the wrappers show pseudo-random data in every cycle other than
+the one after a read, in both the behavioral and the macro-mapped build, so
+a unit that relied on a held output would fail its tests. An assertion at
+the end of each user checks that the data it takes was read in the cycle
+before.
+
 Deviations
 ----------
 

@@ -543,10 +543,18 @@ listed in the README's known issues.
        simulation and fail on the macros (for example a head read of the job
        queue followed by a push).
      - medium
-     - Not fixed. The mapping already relies on a macro holding its output
-       until the next read, which the placeholder macros do not define, and
-       this adds the write case. Listed in the README's known issues.
-     - none yet; the gate-level check of the layout flow is the place for it
+     - Fixed. Read data of every wrapper is valid only in the cycle after
+       the read (architecture document, read timing), and the mapping needs
+       nothing more of a macro. fol_ingress was the one user that relied on
+       a held output. It read the context record 17 cycles before the slot
+       edge and now reads it in the cycle before. The head read of the job
+       queue and the admission of a pending slot already took their data in
+       the cycle after the read. In simulation the wrappers and the macro
+       models show pseudo-random data in every other cycle, and every user
+       asserts that it takes read data only in that cycle.
+     - every unit and top-level test with the scrambled read data,
+       ``dv/tests/ram``, and ``test_top_macros``, ``test_resets_macros`` and
+       ``test_load_ci_macros`` on the macro-mapped default and lean builds
    * - M4
      - The interface specification does not say that a push and the head
        read of the job queue share one port, that the push wins and that the
@@ -573,6 +581,8 @@ listed in the README's known issues.
        says their bits above 10:0 and 11:0 are ignored, so a header with a
        high bit set could end as FETCH_ERROR against the specification.
      - low
-     - Not yet checked against the checks of the fetch. Listed in the
-       README's known issues.
-     - none yet
+     - Fixed in the RTL, because the specification and the model ignore
+       those bits. ``HDR_READ_MASK`` keeps bits 10:0 of K, 11:0 of the
+       spilled-symbol count and 11:0 of f1 and f2, so the header check sees
+       only the bits the decoder uses. The jobs section now says so.
+     - ``header_high_bits`` in ``dv/tests/jobq``

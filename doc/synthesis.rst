@@ -104,16 +104,18 @@ test (``dv/tests/ram``) checks that for every mapped wrapper size of the
 design and one power-of-two packing. It elaborates the mapped wrapper on
 macro models written for the test, finds the expected macro in every tile
 and the flop tail where the report expects one, and compares random reads
-and writes with a Python memory on every cycle.
+and writes with a Python memory in every cycle after a read. The whole block
+also runs on the same macro models in ``make test`` (verification document).
 
 Note the following about the mapped wrappers, because the behavioral model
 cannot show them:
 
 - The read data of a tiled wrapper is selected by the tile row and lane
-  registered at the last read. The mapping therefore relies on a macro
-  holding its output until its next read, as the behavioral array and the
-  test's macro models do. The platform's placeholder macros define no
-  behavior for this.
+  registered at the last read. The mapping needs the macro's output only in
+  the cycle after a read, which is the read timing of every wrapper
+  (architecture document, SRAM budget). The test's macro models show
+  pseudo-random data in every other cycle, so the wrapper test fails if the
+  mapping or a test relies on a held output.
 - A read of the word written in the same cycle returns the old word in the
   behavioral ``fol_ram_1r1w``. The placeholder register file does not define
   this case either, so a unit must not depend on it, and the wrapper test

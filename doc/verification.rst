@@ -10,6 +10,29 @@ design leave reset exactly as it would from an unknown power-up state.
 builds apart when you share a tree. ``dv/tests/ram/`` runs the RAM wrappers in
 their ASAP7 macro mapping, which the synthesis document describes.
 
+In simulation every RAM wrapper shows pseudo-random data in each cycle other
+than the one after a read, and so do the macro models in
+``dv/tests/ram/fol_tb_macros.sv``. A unit that relies on a held read word
+therefore fails its tests (architecture document, read timing). The tests
+below also run the whole block in the macro mapping (``FOL_ASAP7_MACROS``) on
+those models, in the default and the lean build. Together they use every
+macro-mapped wrapper, the packed register files with their lane masks and
+reciprocal line mapping and the flop tails included, and the pending slots
+of the ring state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - What runs on the macro mapping
+   * - ``test_top_macros`` (``dv/tests/top/test_top.py``)
+     - ``one_channel``, one burst decoded end to end
+   * - ``test_resets_macros`` (``dv/tests/top/test_resets.py``)
+     - ``channel_reset_in_burst`` and ``channel_reset_in_decoder``
+   * - ``test_load_ci_macros`` (``dv/tests/load``)
+     - the ``ci`` load case, and ``ci_lean`` on the lean build
+
 Load test
 ---------
 
@@ -47,7 +70,8 @@ the samples, the command file and the expected results to
 and channel models and runs the front-end model on them in worker processes.
 The batch decoder gives the expected results, and the first burst of each job
 format is also decoded by the scalar decoder model, which must agree. The
-model results are kept in the run folder until the case or the model changes.
+model results are kept in ``build/load/model/`` until the case or the model
+changes, and the runs of one case on other builds of the bench share them.
 Every burst carries the complement of its CRC, so no job stops early and every
 job runs to the iteration limit of 6. The block keeps its register reset
 values, the profile and the detection settings included, except for the
@@ -84,7 +108,11 @@ entry.
      - 128 channels, two bursts of K = 1,024 each
    * - ``ci``
      - ``make test`` (``dv/tests/load``)
-     - 128 channels, two bursts of K = 64 each
+     - 128 channels, two bursts of K = 64 each, on the behavioral and the
+       macro-mapped build
+   * - ``ci_lean``
+     - ``make test`` (``dv/tests/load``)
+     - the ``ci`` traffic on the macro-mapped lean build
    * - ``mixed``
      - ``make load-mixed``
      - 127 channels end one burst of K = 1,024 in the same symbol while
@@ -98,7 +126,9 @@ traffic with a 48-symbol guard on channel 0, which lets acquisition refill its
 history between that channel's bursts. Channel 0 starts 100 samples earlier
 there, so that a burst of it ends while its pending slot still waits for the
 round-robin admission. You can run any case alone with
-``python dv/load/run.py <case>``.
+``python dv/load/run.py <case>``, and add ``--macros`` for the macro mapping.
+A case that sets ``fade_en`` and ``maxstar_en`` to false runs on the lean
+build of the bench.
 
 The last run of ``full``, at commit be38e91, decoded every burst bit-exact
 with no loss anywhere. The ``mixed`` and ``mixed_guard`` rows come from the

@@ -216,6 +216,30 @@ module fol_siso
     (half_done && cfg.outer) |->
     (wr_count_r == CODED_W'(2 * (int'(cfg.k) + CRC_BITS + TAIL_BITS))))
   else $error("fol_siso: %0d extrinsic writes in the half", wr_count_r);
+
+  // Check that the datapath takes buffer and metric words in the cycle after
+  // their read
+  tag_t [ NUM_LANES-1:0] tag_r;
+  logic [           1:0] buf_read_r;
+  logic [ALPHA_RAMS-1:0] alpha_read_r;
+
+  always_ff @(posedge i_clk) begin
+    tag_r        <= tag;
+    buf_read_r   <= buf_rd_en;
+    alpha_read_r <= alpha_rd_en;
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_read_chk
+    a_buf_read_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_r[l].valid && (tag_r[l].rec != REC_BWD || cfg.outer) |-> buf_read_r[tag_r[l].buf_sel])
+    else $error("fol_siso: lane %0d took a buffer word without its read", l);
+
+    a_alpha_read_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_r[l].valid && tag_r[l].rec == REC_BWD |-> alpha_read_r != '0)
+    else $error("fol_siso: lane %0d took forward metrics without their read", l);
+  end
 `endif
 
 endmodule

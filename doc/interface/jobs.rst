@@ -91,8 +91,10 @@ job as FETCH_ERROR without decoding. The working bank is freed.
 A fetched header that the decoder cannot hold also completes the job as
 FETCH_ERROR without decoding. That is the case when K is below 64, above
 1,024 or not a multiple of 8, when the spilled-symbol count is above 2,352,
-or when f1 or f2 is not below N = 2(K+20). A header written by fol_spill
-never breaks these rules, so only a corrupted ring triggers this.
+or when f1 or f2 is not below N = 2(K+20). These rules apply to the bits
+that the decoder uses (next section), so a set bit above them never causes
+FETCH_ERROR. A header written by fol_spill never breaks these rules, so only
+a corrupted ring triggers this.
 
 Header fields used
 ~~~~~~~~~~~~~~~~~~

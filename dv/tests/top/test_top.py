@@ -435,6 +435,18 @@ async def spill_slverr(dut):
     env.check(final=True)
 
 
+@cocotb.test()
+async def long_burst(dut):
+    """One burst of K = 1,024, which reaches the last rows of the working bank and the extrinsic store."""
+    profile = profile_with(k=1024, f1=101, f2=522)
+    env, cfg = await bring_up(dut, 25, {0: profile}, [19], frame_cycles=ONE_CHANNEL_FRAME)
+    dut._log.info("long_burst: %d spilled symbols", profile.num_syms)
+    traffic = Traffic(env, 25)
+    traffic.add(19, profile)
+    traffic.start(cfg)
+    await finish(env, traffic, run_cycles(traffic, env, extra=1_000_000))
+
+
 # pytest entry points
 TOP_TESTS = [
     "one_channel",
@@ -454,4 +466,4 @@ LEAN_TESTS = ["one_channel", "zero_data_llrs"]
 
 
 test_top, test_top_lean = top_entries("test_top", TOP_TESTS, LEAN_TESTS, ports_only=True)
-test_top_macros = macro_entries("test_top", ["one_channel"])
+test_top_macros = macro_entries("test_top", ["one_channel", "long_burst"])

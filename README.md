@@ -133,8 +133,11 @@ whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
 for detection, verification, tracking, spilled LLRs and headers,
 `test_resets.py`, `test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
-range edges and Doppler rate), `dv/tests/load/` for the reduced load test and
-`dv/tests/model/` for the reference model itself. The reference model is in
+range edges and Doppler rate), `dv/tests/load/` for the reduced load test,
+`dv/tests/ram/` for the RAM wrappers in their macro mapping and
+`dv/tests/model/` for the reference model itself. `test_top_macros`,
+`test_resets_macros` and `test_load_ci_macros` run the whole block with the
+RAM wrappers mapped to macro models, in the default and the lean build. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
 and decoder, their batch versions and floating-point twins. The proofs are in
 `dv/formal/`, the assertions they share with simulation in `dv/sva/`, and the
@@ -246,11 +249,14 @@ meet the same budget when joined (`doc/layout.rst`).
   unit carries the whole register set on `i_cfg`, about 4,000 pins, which
   sets the die size of the small units. The top level is not assembled from
   the unit layouts, and `make pnr-gate` judges one-bit outputs only.
-- The memory organization was reviewed after its RTL (rows M1 to M6). The
-  macro mapping assumes that a macro holds its read data until its next
-  read, through writes too, which the placeholder macros do not define (M3),
-  and the header bits that the fetch keeps were not checked against the
-  specification (M6). Only 64 macro bits of the 160,000 are spare.
+- The memory organization was reviewed after its RTL (rows M1 to M6). Read
+  data of a RAM wrapper is now valid only in the cycle after the read, and
+  every wrapper and macro model scrambles it in other cycles in simulation
+  (M3). The macro-mapped build runs in `make test` on the macro models of
+  `dv/tests/ram`, which are written from that rule. The platform's
+  placeholder macros define no read timing, and no simulation on them or on
+  a netlist with macros was run. Only 64 macro bits of the 160,000 are
+  spare.
 - The per-unit rows of the area and timing tables in `doc/synthesis.rst` are
   from before the memory and area changes. The totals are from `make synth`
   of the RTL before the port-budget changes of fol_siso and fol_ilv.
