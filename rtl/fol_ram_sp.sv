@@ -305,22 +305,15 @@ module fol_ram_sp #(
   // Read data is valid only in the cycle after a read. Show noise in every
   // other cycle so that a user relying on the output holding fails in
   // simulation, because a macro defines nothing else.
-  localparam int NOISE_WORDS = (WIDTH + 31) / 32;
-
-  logic                      rd_valid_r;
-  // The noise is drawn in whole words, and the bits above WIDTH go unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NOISE_WORDS*32-1:0] noise_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        rd_valid_r;
+  logic [63:0] noise_r;
 
   always_ff @(posedge i_clk) begin
     rd_valid_r <= i_en && !i_we;
-    for (int w = 0; w < NOISE_WORDS; w++) begin
-      noise_r[w*32+:32] <= $urandom;
-    end
+    noise_r    <= {$urandom, $urandom};
   end
 
-  assign o_rdata = rd_valid_r ? rdata : noise_r[WIDTH-1:0];
+  assign o_rdata = rd_valid_r ? rdata : WIDTH'({((WIDTH + 63) / 64) {noise_r}});
 `endif
 
 `ifndef SYNTHESIS

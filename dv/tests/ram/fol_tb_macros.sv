@@ -97,17 +97,13 @@ module fol_tb_macro_noise #(
     output logic [WIDTH-1:0] noise
 );
 
-  localparam int WORDS = (WIDTH + 31) / 32;
-
-  logic [WORDS*32-1:0] noise_r;
+  logic [63:0] noise_r;
 
   always_ff @(posedge clk) begin
-    for (int w = 0; w < WORDS; w++) begin
-      noise_r[w*32+:32] <= $urandom;
-    end
+    noise_r <= {$urandom, $urandom};
   end
 
-  assign noise = noise_r[WIDTH-1:0];
+  assign noise = WIDTH'({((WIDTH + 63) / 64) {noise_r}});
 
 endmodule
 
