@@ -27,7 +27,8 @@ of the ring state.
    * - Test
      - What runs on the macro mapping
    * - ``test_top_macros`` (``dv/tests/top/test_top.py``)
-     - ``one_channel``, one burst decoded end to end
+     - ``long_burst``, one burst of K = 1,024 decoded end to end, which
+       reaches the last rows of the working bank and the extrinsic store
    * - ``test_resets_macros`` (``dv/tests/top/test_resets.py``)
      - ``channel_reset_in_burst`` and ``channel_reset_in_decoder``
    * - ``test_load_ci_macros`` (``dv/tests/load``)

@@ -120,7 +120,8 @@ Slot schedule
 ``o_slot`` is high for one cycle every 20 cycles. The first pulse is 19 cycles
 after ``o_init_done`` rises (cycle 147 after reset), and the schedule then runs
 freely, whatever the load or the quiesce bit. Each slot carries at most one
-token on ``o_tok``, which is valid at the slot edge that ends the slot.
+token on ``o_tok``, which is valid only in the cycle of the slot edge that
+ends the slot.
 
 In cycle 1 of every slot fol_ingress picks the token for the next slot edge by
 the first rule that applies:

@@ -466,4 +466,4 @@ LEAN_TESTS = ["one_channel", "zero_data_llrs"]
 
 
 test_top, test_top_lean = top_entries("test_top", TOP_TESTS, LEAN_TESTS, ports_only=True)
-test_top_macros = macro_entries("test_top", ["one_channel", "long_burst"])
+test_top_macros = macro_entries("test_top", ["long_burst"])
