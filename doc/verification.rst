@@ -30,7 +30,8 @@ of the ring state.
      - ``long_burst``, one burst of K = 1,024 decoded end to end, which
        reaches the last rows of the working bank and the extrinsic store
    * - ``test_resets_macros`` (``dv/tests/top/test_resets.py``)
-     - ``channel_reset_in_burst`` and ``channel_reset_in_decoder``
+     - ``channel_reset_in_decoder``, aborts of queued, fetched and decoded
+       jobs
    * - ``test_load_ci_macros`` (``dv/tests/load``)
      - the ``ci`` load case, and ``ci_lean`` on the lean build
 

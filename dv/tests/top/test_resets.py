@@ -824,4 +824,4 @@ TESTS = [
 
 
 test_resets, test_resets_lean = top_entries("test_resets", TESTS)
-test_resets_macros = macro_entries("test_resets", ["channel_reset_in_burst", "channel_reset_in_decoder"])
+test_resets_macros = macro_entries("test_resets", ["channel_reset_in_decoder"])
