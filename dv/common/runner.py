@@ -120,12 +120,17 @@ def run(
     seed=1,
     extra_env=None,
     extra_args=None,
+    coverage=True,
 ):
-    """Build toplevel into build/<build_name> and run test_module against it."""
-    build_dir = BUILD / "cov" / build_name if COVERAGE_DIR else BUILD / build_name
+    """Build toplevel into build/<build_name> and run test_module against it.
+
+    With coverage False the simulation counts no coverage, even in make test.
+    """
+    counted = bool(COVERAGE_DIR) and coverage
+    build_dir = BUILD / "cov" / build_name if counted else BUILD / build_name
     build_args = VERILATOR_ARGS + list(extra_args or [])
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-    if COVERAGE_DIR:
+    if counted:
         build_args += COVERAGE_ARGS
         plusargs += coverage_plusargs(toplevel, sources, parameters or {}, build_name, test_module, testcase)
     runner = get_runner("verilator")
