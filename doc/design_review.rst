@@ -554,7 +554,9 @@ listed in the README's known issues.
        asserts that it takes read data only in that cycle.
      - every unit and top-level test with the scrambled read data,
        ``dv/tests/ram``, and ``test_top_macros``, ``test_resets_macros`` and
-       ``test_load_ci_macros`` on the macro-mapped default and lean builds
+       ``test_load_ci_macros`` on the macro-mapped default and lean builds.
+       A copy of the RTL with the old read phase of fol_ingress fails every
+       ``dv/tests/ingress`` test.
    * - M4
      - The interface specification does not say that a push and the head
        read of the job queue share one port, that the push wins and that the

@@ -18,7 +18,9 @@ below also run the whole block in the macro mapping (``FOL_ASAP7_MACROS``) on
 those models, in the default and the lean build. Together they use every
 macro-mapped wrapper, the packed register files with their lane masks and
 reciprocal line mapping and the flop tails included, and the pending slots
-of the ring state.
+of the ring state. These runs count no coverage, because a coverage build
+simulates them several times slower and the behavioral runs count the same
+unit code.
 
 .. list-table::
    :header-rows: 1

@@ -898,8 +898,8 @@ def run_top(test_module, testcase, lean=False, ports_only=True, macros=False):
     With ports_only only the harness ports are visible to the test, which
     simulates several times faster, in a build folder of its own. With macros
     the RAM wrappers are mapped to the macro models as in synthesis. Those
-    runs count no coverage, because a coverage build simulates them about
-    five times slower and the behavioral runs count the same unit code.
+    runs count no coverage, because a coverage build simulates them several
+    times slower and the behavioral runs count the same unit code.
     """
     features = 0 if lean else 1
     build_name = "top/lean" if lean else "top/full"

@@ -278,4 +278,7 @@ meet the same budget when joined (`doc/layout.rst`).
   in `CNT_PEND_DROP` (1 in `make load-mixed`).
 - `make test` took about 13 minutes on 8 cores (770 s for 195 tests, with
   coverage counted), against the ten minutes aimed at. The whole `.ci/run`
-  took 23 minutes.
+  took 23 minutes. The six macro-mapped runs added since (two top-level
+  builds and two load-test benches) took 858 s of test time together, about
+  7 minutes on two pytest workers, on a machine shared with other jobs. The
+  whole `make test` and `.ci/run` were not timed again.
