@@ -137,8 +137,11 @@ resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
 range edges and Doppler rate, `test_ports.py` for every bit of the bus ports,
 `test_rings.py` for full rings, busy channels and channel resets in the spill
 and the queue, `test_reprofile.py` for a commit on the cycle a burst ends),
-`dv/tests/load/` for the reduced load test and
-`dv/tests/model/` for the reference model itself. The reference model is in
+`dv/tests/load/` for the reduced load test, `dv/tests/ram/` for the RAM
+wrappers in their macro mapping and `dv/tests/model/` for the reference model
+itself. `test_top_macros`, `test_resets_macros` and `test_load_ci_macros` run
+the whole block with the RAM wrappers mapped to macro models, in the default
+and the lean build. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
 and decoder, their batch versions and floating-point twins. The proofs are in
 `dv/formal/`, the assertions they share with simulation in `dv/sva/`, and the
@@ -152,7 +155,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.69 and 11.62 | `make test` (`dv/tests/siso`) |
 | Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.05 and 9.62 | `make test` (`dv/tests/siso`) |
 | 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue and no missed detection. Engine busy 48.8 %, 9.58 cycles per bit and iteration, deepest backlog 126 jobs, worst burst end to completion 23.6 ms. Measured before the single-port job queue and working banks and the loader change of fol_siso, and not run again since | `make load` |
-| Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL | `make test` (`dv/tests/load`) |
+| Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL, also with the RAM wrappers mapped to macro models in the default and the lean build | `make test` (`dv/tests/load`) |
 | Mixed burst lengths of review finding R14 | drops counted | 1 pending drop in each of the two cases, measured before the changes named above | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 157,888 | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 4,446 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
@@ -269,11 +272,14 @@ meet the same budget when joined (`doc/layout.rst`).
   the same 40 % core, but no unit has been laid out since that change. The
   top level is not assembled from the unit layouts, and `make pnr-gate`
   judges one-bit outputs only.
-- The memory organization was reviewed after its RTL (rows M1 to M6). The
-  macro mapping assumes that a macro holds its read data until its next
-  read, through writes too, which the placeholder macros do not define (M3),
-  and the header bits that the fetch keeps were not checked against the
-  specification (M6). Only 64 macro bits of the 160,000 are spare.
+- The memory organization was reviewed after its RTL (rows M1 to M6). Read
+  data of a RAM wrapper is now valid only in the cycle after the read, and
+  every wrapper and macro model scrambles it in other cycles in simulation
+  (M3). The macro-mapped build runs in `make test` on the macro models of
+  `dv/tests/ram`, which are written from that rule. The platform's
+  placeholder macros define no read timing, and no simulation on them or on
+  a netlist with macros was run. Only 64 macro bits of the 160,000 are
+  spare.
 - The per-unit rows of the area and timing tables in `doc/synthesis.rst` are
   from before the memory and area changes. The totals are from `make synth`
   of the RTL before the port-budget changes of fol_siso and fol_ilv.
@@ -292,4 +298,7 @@ meet the same budget when joined (`doc/layout.rst`).
   in `CNT_PEND_DROP` (1 in `make load-mixed`).
 - `make test` took about 13 minutes on 8 cores (770 s for 195 tests, with
   coverage counted), against the ten minutes aimed at. The whole `.ci/run`
-  took 23 minutes.
+  took 23 minutes. The six macro-mapped runs added since (two top-level
+  builds and two load-test benches) took 858 s of test time together, about
+  7 minutes on two pytest workers, on a machine shared with other jobs. The
+  whole `make test` and `.ci/run` were not timed again.
