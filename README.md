@@ -141,8 +141,11 @@ and the queue, `test_reprofile.py` for a commit on the cycle a burst ends,
 `test_acquisition.py` for bursts at the operating point, alone and behind a
 strong burst, bursts at the range edges one minimum guard behind a received
 or a refused burst, preamble-like noise, decoy preambles and foreign leads),
-`dv/tests/load/` for the reduced load test and
-`dv/tests/model/` for the reference model itself. The reference model is in
+`dv/tests/load/` for the reduced load test, `dv/tests/ram/` for the RAM
+wrappers in their macro mapping and `dv/tests/model/` for the reference model
+itself. `test_top_macros`, `test_resets_macros` and `test_load_ci_macros` run
+the whole block with the RAM wrappers mapped to macro models, in the default
+and the lean build. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
 and decoder, their batch versions and floating-point twins. The proofs are in
 `dv/formal/`, the assertions they share with simulation in `dv/sva/`, and the
@@ -156,7 +159,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.69 and 11.62 | `make test` (`dv/tests/siso`) |
 | Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.05 and 9.62 | `make test` (`dv/tests/siso`) |
 | 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue and no missed detection. Engine busy 48.8 %, 9.58 cycles per bit and iteration, deepest backlog 126 jobs, worst burst end to completion 23.6 ms. Measured before the single-port job queue and working banks and the loader change of fol_siso, and not run again since | `make load` |
-| Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL | `make test` (`dv/tests/load`) |
+| Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL, also with the RAM wrappers mapped to macro models in the default and the lean build | `make test` (`dv/tests/load`) |
 | Mixed burst lengths of review finding R14 | drops counted | 1 pending drop in each of the two cases, measured before the changes named above | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 157,888 | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 4,446 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
@@ -169,13 +172,13 @@ cover points in `dv/sva/*_cov.sv`.
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %) and the lean build's top level (93.8 % of branches). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses, measured before the port and ring tests | `make coverage` |
 | Same, port bits left by the port and ring tests | every bit | 8 bits in each build, which no allowed transfer drives, listed as known misses | coverage data of `test_ports.py`, `test_rings.py` and `test_reprofile.py` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build, measured before the ring and reprofile tests, which hit the other two | `make coverage` |
-| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 9 proved equivalent, 8 listed below as known issues | `make mutants-all` |
+| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
 | CI sample of 30 mutants | every survivor explained | 21 killed, 8 proved equivalent, 1 waived | `make mutants` |
-| Correctness properties | proved | 17 of 17 tasks pass: six proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
+| Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
 The link figures come from the bit-exact model. Eb/N0 counts the energy of
@@ -252,32 +255,44 @@ meet the same budget when joined (`doc/layout.rst`).
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
   below 95 % of lines (no tests or waivers were added while their redesign
-  was under way), the RAM wrappers' shape-choice functions run only at
-  elaboration and are not waived yet, and the lean build misses one branch
-  of the top level. Eight port bits in each build never toggle, because no
+  was under way). Eight port bits in each build never toggle, because no
   transfer of the interface section drives them (`m_axi_araddr[0]`, `[1]`
   and `[3]`, `m_axi_arlen[1]` and `[7]`, `m_axi_awlen[5]` and `[7]`,
   `m_axi_wstrb[0]`). They are listed, not waived. The other port bits and
   cover points that were listed are hit by `test_ports.py`, `test_rings.py`
-  and `test_reprofile.py`. This was checked on the coverage data of those
-  tests alone, not by `make coverage` over a whole `make test`. Toggle counts
-  include the random values before reset, so some bits that the ports never
-  drive count as toggled, and several cover points read internal signals of
-  fol_spill, fol_spill_wr and fol_jobq.
-- Mutants: 8 survivors of the campaign are not closed. M48, M129, M140, M141
-  and M151 are probably equivalent but not proved, and M53, M128 and M174
-  only move a cycle within a limit that no test checks
-  (`dv/mutants/mutants.tsv` gives each reason). The front-end units were not
-  drawn in the campaign. M25 stays waived: it differs only if a held profile
-  copy changes in mid-burst, which fol_regs never allows, and no proof was
-  made.
+  and `test_reprofile.py`, the RAM wrappers' shape-choice functions are
+  waived because they run only at elaboration, and the lean top-level branch
+  is hit by `write_paths_meet`. This was checked on the coverage data of
+  those tests alone, not by `make coverage` over a whole `make test`. Toggle
+  counts include the random values before reset, so some bits that the ports
+  never drive count as toggled, and several cover points read internal
+  signals of fol_spill, fol_spill_wr and fol_jobq.
+- Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
+  M141 are probably equivalent but not proved. M53 and M174 only move a cycle
+  that the specification does not state, and M128 changes the cycles of no
+  half that the budget tests run (`dv/mutants/mutants.tsv` gives each
+  reason). The front-end units were not drawn in the campaign. M25 stays
+  waived: it differs only if a held profile copy changes in mid-burst, which
+  fol_regs never allows, and no proof was made.
+- The outer-half figures of the cycle table in the decoder section of the
+  specification are below what the engine testbench counts: 420 against 421
+  at K = 64, 550 against 552 at K = 80, 1,584 against 1,591 at K = 256 and
+  6,240 against 6,271 at K = 1,024 (`make test`, `dv/tests/siso`). The
+  inner-half figures agree.
 - Completion of every job is proved in parts. The job queue is proved at a
   depth of 4 (full queue and abort of a full queue included), while its
   bounded and progress checks run at depth 2. The spill part is proved at 2
-  channels under stated assumptions about the rest of fol_spill, without the
-  write-position rewind after a drop, and one planted fault there is caught
-  by that proof only. The state-metric range over the real datapath is
-  bounded to depth 6, and `siso_ext` still takes the metrics as free inputs.
+  channels under stated assumptions about the rest of fol_spill, and the
+  write-position rewind after a drop only at a ring of 256 units (checked to
+  depth 14 for any ring size). One planted fault there is caught by the proof
+  only. The state-metric range over the real datapath is bounded to depth 6.
+  The metric and branch widths of the datapath are now parameters, but a
+  PDR run at a 6-bit metric width did not close within 4 minutes, bounded
+  runs at a 7-bit width took over 2 minutes for step 6, and an induction with
+  lemmas on the metric differences of the inner warm-up and backward passes
+  gave no answer within 5 minutes at 7 or 10 bits. The range over a whole
+  recursion is therefore not proved. `siso_ext` still takes the metrics as
+  free inputs.
 - Layout: only fol_out is laid out and passes. fol_siso and fol_ilv were
   pipelined for the port budget (11.84 cycles per bit at K = 80 against
   11.81 before), and their floorplans show −2.7 ps and +92.3 ps with ideal
@@ -286,11 +301,14 @@ meet the same budget when joined (`doc/layout.rst`).
   the same 40 % core, but no unit has been laid out since that change. The
   top level is not assembled from the unit layouts, and `make pnr-gate`
   judges one-bit outputs only.
-- The memory organization was reviewed after its RTL (rows M1 to M6). The
-  macro mapping assumes that a macro holds its read data until its next
-  read, through writes too, which the placeholder macros do not define (M3),
-  and the header bits that the fetch keeps were not checked against the
-  specification (M6). Only 64 macro bits of the 160,000 are spare.
+- The memory organization was reviewed after its RTL (rows M1 to M6). Read
+  data of a RAM wrapper is now valid only in the cycle after the read, and
+  every wrapper and macro model scrambles it in other cycles in simulation
+  (M3). The macro-mapped build runs in `make test` on the macro models of
+  `dv/tests/ram`, which are written from that rule. The platform's
+  placeholder macros define no read timing, and no simulation on them or on
+  a netlist with macros was run. Only 64 macro bits of the 160,000 are
+  spare.
 - The per-unit rows of the area and timing tables in `doc/synthesis.rst` are
   from before the memory and area changes. The totals are from `make synth`
   of the RTL before the port-budget changes of fol_siso and fol_ilv.
@@ -309,4 +327,7 @@ meet the same budget when joined (`doc/layout.rst`).
   in `CNT_PEND_DROP` (1 in `make load-mixed`).
 - `make test` took about 13 minutes on 8 cores (770 s for 195 tests, with
   coverage counted), against the ten minutes aimed at. The whole `.ci/run`
-  took 23 minutes.
+  took 23 minutes. The six macro-mapped runs added since (two top-level
+  builds and two load-test benches) took 858 s of test time together, about
+  7 minutes on two pytest workers, on a machine shared with other jobs. The
+  whole `make test` and `.ci/run` were not timed again.
