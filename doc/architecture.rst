@@ -168,6 +168,11 @@ bursts is split between the stages as follows.
      - far below the 1e-3 that would show against decoding errors at BER
        1e-4
 
+The crossing rate and the share missed at the threshold come from a study
+of the statistic in floating point on 1.7 million noise samples and 1,200
+bursts, which is not a make target. The measured totals are given under
+Measured results below.
+
 A slip is a burst that was detected and verified and fails to decode with
 synchronization in the loop, while the same samples, synchronized ideally,
 decode. The frequency error at the handover is the largest threat to
@@ -260,6 +265,67 @@ back) was tried on the model and made the frequency error worse, because
 the error terms arrive about five symbols late, so the loop gains are those
 of the earlier design. The slip target is at most 1e-4 of detected bursts
 at the operating point.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The checks below ran on the bit-exact model with the reset settings, the
+default preamble and the link profile. The paired runs pass the same bursts
+and noise through the present rules and through the earlier rules (the
+non-coherent statistic with the differential lead check, as of revision
+8723ab8), both with the reference of the present default preamble. They ran
+fewer bursts than the 2,000 of ``make link-sync`` for time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 12 30 16
+
+   * - Check
+     - Target
+     - Result
+     - Make target
+   * - Early commits, 1,000 strong bursts (20 to 30 dB, K = 64) at ±0.02
+       cycle per symbol, each behind another burst at the minimum guard
+     - 0
+     - 0, every commit within 1.5 samples of the peak
+     - ``make link-acq-early``
+   * - Same, 1,000 bursts after a channel reset and 192 to 256 samples of
+       noise
+     - 0
+     - 0, every commit within 1.5 samples of the peak
+     - ``make link-acq-early``
+   * - Missed bursts, default build, K = 1,024, 4.48 dB
+     - at most 1%
+     - 2.88% (23 of 800), against 23.50% (188) with the earlier rules,
+       missed
+     - ``make link-acq-paired``
+   * - Missed bursts, lean build, K = 1,024, 4.54 dB
+     - at most 1%
+     - 1.75% (7 of 400), against 32.50% (130) with the earlier rules,
+       missed
+     - ``make link-acq-paired``
+   * - Slips of detected bursts, default build
+     - at most 1e-4
+     - 2.7e-2 (21 of 777), missed
+     - ``make link-acq-paired``
+   * - Slips of detected bursts, lean build
+     - at most 1e-4
+     - 2.3e-2 (9 of 393), missed
+     - ``make link-acq-paired``
+   * - Lead H_min apart and the complement of the lead, 30 dB
+     - refused
+     - refused in both builds
+     - ``make test`` (``dv/tests/model``)
+
+The missed bursts of the present rules are mostly peaks under the threshold,
+then verification failures after a large frequency error, and a few commits
+on noise or sidelobes ahead of the burst. Nearly every decoding
+failure of a detected burst at the operating point is a slip, so the carrier
+loop, not acquisition, now limits the synchronization loss. Its pull-in
+needs a frequency estimate better than the preamble can give, for example
+from the pilot groups, and that change is not made here. ``make link-sync``
+reports the slip share at every Eb/N0 point but was not run again for this
+design.
 
 Decoder
 -------

@@ -41,11 +41,17 @@ def load_old_model(revision):
 
 
 def old_config(profile, fade_en):
-    """The earlier rules' settings: their reset acquisition settings and verification threshold."""
+    """The earlier rules' settings: their reset acquisition settings and verification threshold.
+
+    The reference is that of the present default preamble, which both
+    receivers see on the same bursts.
+    """
     old_frontend, old_burst = OLD
     fields = {name: getattr(profile, name) for name in old_burst.Profile.__dataclass_fields__}
     old_profile = old_burst.Profile(**dict(fields, verify_thr=0x8000))
-    return old_frontend.Config(prof=[[old_profile, old_profile] for _ in range(8)], fade_en=fade_en)
+    return old_frontend.Config(prof=[[old_profile, old_profile] for _ in range(8)], fade_en=fade_en,
+                               preamble=burst.DEFAULT_PREAMBLE,
+                               acq_ref=old_frontend.default_acq_ref(burst.DEFAULT_PREAMBLE))
 
 
 def paired_task(task):

@@ -118,6 +118,7 @@ These targets run outside CI:
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-fade` | burst error rate in Clarke fading with and without fade compensation | 14 minutes on 2 workers |
+| `make link-acq` | early commits on strong bursts (`link-acq-early`) and missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`) | 7 minutes and about 1.5 hours for 2,000 bursts a build on 3 workers |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
 | `make pnr UNIT=<unit>` | the stock ORFS flow on one unit to a routed layout, checked at the slow and fast corners (`doc/layout.rst`) | one to several hours |
@@ -128,6 +129,7 @@ MISS line against its target and exit non-zero on a miss. `LINK_ARGS` passes
 options such as burst counts (`dv/link/common.py`). `make link-sync` runs the
 whole front-end model on every sample, about 1 s of one core for a K = 1,024
 burst, so its 2,000-burst count and its sweep take hours on a few workers.
+`ACQ_ARGS` passes options to the two `link-acq` scripts.
 
 The tests are in `dv/tests/<unit>/` for each unit, `dv/tests/top/` for the
 whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
@@ -161,6 +163,9 @@ cover points in `dv/sva/*_cov.sv`.
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
+| Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 2.88 % (23 of 800, earlier rules 23.50 %), lean build 1.75 % (7 of 400, earlier rules 32.50 %), missed | `make link-acq-paired` |
+| Slips of detected bursts at the same point | at most 1e-4 | 2.7e-2 in the default build, 2.3e-2 in the lean build, missed | `make link-acq-paired` |
+| Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %) and the lean build's top level (93.8 % of branches). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses | `make coverage` |
@@ -183,27 +188,35 @@ meet the same budget when joined (`doc/layout.rst`).
 
 ## Known issues
 
-- Acquisition misses far more bursts than the 1 % target: 28.4 % in the
-  default build and 35.3 % in the lean build, over 2,000 K = 1,024 bursts at
-  ideal synchronization plus 0.5 dB (`make link-sync`). Most misses are
-  correct detections that then fail verification at the end of the lead,
-  because eight lead symbols and the phase carried from the preamble are too
-  little at an Es/N0 near 0.8 dB. A two-stage acquisition (the segment
-  correlations combined coherently over a bank of seven frequency
-  hypotheses, a 12-sample hold, verification of 19 lead symbols at full
-  precision, and loops that pull in on the lead) was designed, reviewed and
-  built with its model. On 2,000 paired bursts at the operating point it
-  missed 1.10 % against 24.85 % for the present rules, but it is not in this
-  release. It committed early on the rising edge of a strong preamble that
-  follows another burst, which lost 12 of the 256 bursts of the reduced load
-  case at 14 dB and a burst of `axi_backpressure`. It also grew fol_acq by
-  about 19 %, passed some leads of another pattern, and slipped about 2 % of
-  the detected bursts.
-- The looser lead-check factor of 6, kept to reject a noise candidate of the
-  reduced load case, drops more real bursts near Es/N0 = 0 dB than the
-  factor of 4 did (review row AL4). After a missed burst, false alarms in its
-  data can also cost the next burst (AL3). The 0 dB acquisition figures in
-  the specification were measured before the present rules and say so.
+- The two-stage acquisition of the architecture document is specified and
+  modelled, but the RTL of fol_acq, fol_sync and fol_mf still implements the
+  earlier rules, and fol_regs still resets `ACQ_THR` and the default
+  profile's verification threshold to the earlier values. Until that RTL
+  lands, the unit tests of these units and the top-level tests compare the
+  earlier RTL with the present model and fail, and the area limit of the
+  four front-end units (111,993 cells in `make synth`) is not checked.
+- Acquisition still misses more bursts than the 1 % target at ideal
+  synchronization plus 0.5 dB: 2.88 % of 800 bursts in the default build
+  and 1.75 % of 400 in the lean build, against 23.50 % and 32.50 % for the
+  earlier rules on the same bursts (`make link-acq-paired`). The paired runs
+  are shorter than 2,000 bursts for time. The `make link-sync` rows above
+  were measured on the earlier rules.
+- 2.7 % of the detected bursts in the default build and 2.3 % in the lean
+  build slip, against a target of at most 1e-4. The preamble leaves a
+  frequency error of about 0.002 cycle per symbol RMS at the operating
+  point, and the carrier loop, fed four symbols late by the matched filter,
+  does not pull it in before the data. A frequency estimate from the pilot
+  groups is the next step.
+- In the default build the complement of a lead pattern passes verification
+  at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
+  estimate takes its sign from the last lead symbols. The interface
+  specification gives the lead distance that profiles must keep.
+- After a long burst that was not received, the noise floor level has
+  followed that burst's level, and the strong-signal floor no longer keeps
+  the next burst from committing early on a sidelobe.
+- The redesigned acquisition has not had the independent review that the
+  design review document describes, and its detection budget comes from
+  float studies and formulas, not from a make target.
 - The synchronization loss misses its target by far. Its sweep was stopped
   for time with the bit error rate still well above 1e-4, at 1.9e-3 at
   5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
