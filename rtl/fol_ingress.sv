@@ -2,37 +2,38 @@
 
 module fol_ingress
   import fol_pkg::*;
+  import fol_ingress_pkg::*;
 #(
     parameter int FE_STAGES = 5
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  cfg_t                 i_cfg,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  ingress_cfg_t              i_cfg,
     // Sample stream
-    input  logic                 i_s_axis_tvalid,
-    output logic                 o_s_axis_tready,
+    input  logic                      i_s_axis_tvalid,
+    output logic                      o_s_axis_tready,
     // TDATA bits 15:12 and 31:28 carry nothing
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [      31:0] i_s_axis_tdata,
+    input  logic         [      31:0] i_s_axis_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [  CH_W-1:0] i_s_axis_tuser,
+    input  logic         [  CH_W-1:0] i_s_axis_tuser,
     // Channel reset requests
-    input  logic    [NUM_CH-1:0] i_ch_reset,
+    input  logic         [NUM_CH-1:0] i_ch_reset,
     // Slot pipeline
-    output logic                 o_slot,
-    output fe_tok_t              o_tok,
+    output logic                      o_slot,
+    output fe_tok_t                   o_tok,
     // Write-back needs only the record and the hold fields of the token
     /* verilator lint_off UNUSEDSIGNAL */
-    input  fe_tok_t              i_wb_tok,
+    input  fe_tok_t                   i_wb_tok,
     /* verilator lint_on UNUSEDSIGNAL */
     // Profile copy releases
-    output logic                 o_hold_rel_valid,
-    output logic    [PROF_W-1:0] o_hold_rel_prof,
-    output logic                 o_hold_rel_copy,
+    output logic                      o_hold_rel_valid,
+    output logic         [PROF_W-1:0] o_hold_rel_prof,
+    output logic                      o_hold_rel_copy,
     // Overflow
-    output logic                 o_evt_overflow,
-    output logic    [  CH_W-1:0] o_evt_overflow_ch,
-    output logic                 o_init_done
+    output logic                      o_evt_overflow,
+    output logic         [  CH_W-1:0] o_evt_overflow_ch,
+    output logic                      o_init_done
 );
 
   localparam int FIFO_DEPTH = 16;
@@ -42,7 +43,9 @@ module fol_ingress
   localparam logic [SLOT_CNT_W-1:0] PHASE_LAST = SLOT_CNT_W'(SLOT_CYCLES - 1);
   localparam logic [SLOT_CNT_W-1:0] PHASE_SNAP = SLOT_CNT_W'(0);
   localparam logic [SLOT_CNT_W-1:0] PHASE_PICK = SLOT_CNT_W'(1);
-  localparam logic [SLOT_CNT_W-1:0] PHASE_READ = SLOT_CNT_W'(2);
+  // Read the record in the cycle before the slot edge, because the read data
+  // is valid for that one cycle and fol_acq takes the token at the edge
+  localparam logic [SLOT_CNT_W-1:0] PHASE_READ = PHASE_LAST - 1'b1;
 
   typedef struct packed {
     logic [CH_W-1:0] ch;
@@ -281,6 +284,7 @@ module fol_ingress
     o_tok.valid        = tok_valid_r;
     o_tok.is_reset     = tok_reset_r;
     o_tok.ch           = tok_ch_r;
+    o_tok.prof_sel     = tok_valid_r ? i_cfg.ch_profile[tok_ch_r] : '0;
     o_tok.sample       = tok_sample_r;
     o_tok.rec          = (tok_valid_r && !tok_reset_r) ? stored : '0;
     o_tok.hold_in      = tok_valid_r && stored.common.hold;
@@ -346,6 +350,17 @@ module fol_ingress
     $error(
         "fol_ingress: write-back token does not match the token issued %0d slots ago", FE_STAGES
     );
+
+  // Check that the token takes the record in the cycle after its read
+  logic ram_read_r;
+
+  always_ff @(posedge i_clk) begin
+    ram_read_r <= ram_en && !ram_we;
+  end
+
+  a_rec_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r && tok_valid_r |-> ram_read_r)
+  else $error("fol_ingress: token of channel %0d issued without a record read", tok_ch_r);
 
   a_fifo_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= FIFO_CNT_W'(FIFO_DEPTH))

@@ -6,38 +6,35 @@ module fol_siso
 #(
     parameter bit MAXSTAR_EN = 1'b1
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    // Only the max* table is used; the port carries the whole register set
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                   i_cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  siso_cfg_t               i_cfg,
     // Half-iteration control
-    input  dec_job_t               i_job,
-    input  logic                   i_half_start,
-    input  logic                   i_half_outer,
-    input  logic     [ ITER_W-1:0] i_iter,
-    output logic                   o_half_done,
+    input  dec_job_t                i_job,
+    input  logic                    i_half_start,
+    input  logic                    i_half_outer,
+    input  logic      [ ITER_W-1:0] i_iter,
+    output logic                    o_half_done,
     // Channel LLRs from the working bank, one cycle latency
-    output logic                   o_llr_rd_en,
-    output logic     [  SYM_W-1:0] o_llr_rd_addr,
-    input  logic     [  LLR_W-1:0] i_llr_rd_data,
+    output logic                    o_llr_rd_en,
+    output logic      [  SYM_W-1:0] o_llr_rd_addr,
+    input  logic      [  LLR_W-1:0] i_llr_rd_data,
     // A priori reads from fol_ilv, one cycle latency
-    output logic                   o_apri_rd_en,
-    output logic     [CODED_W-1:0] o_apri_rd_idx,
-    input  logic     [  EXT_W-1:0] i_apri_rd_data,
+    output logic                    o_apri_rd_en,
+    output logic      [CODED_W-1:0] o_apri_rd_idx,
+    input  logic      [  EXT_W-1:0] i_apri_rd_data,
     // Extrinsic writes to fol_ilv
-    output logic                   o_ext_wr_en,
-    output logic     [CODED_W-1:0] o_ext_wr_idx,
-    output logic     [  EXT_W-1:0] o_ext_wr_data,
+    output logic                    o_ext_wr_en,
+    output logic      [CODED_W-1:0] o_ext_wr_idx,
+    output logic      [  EXT_W-1:0] o_ext_wr_data,
     // Outer hard decisions
-    output logic                   o_dec_wr_en,
-    output logic     [    K_W-1:0] o_dec_wr_idx,
-    output logic                   o_dec_wr_bit,
+    output logic                    o_dec_wr_en,
+    output logic      [    K_W-1:0] o_dec_wr_idx,
+    output logic                    o_dec_wr_bit,
     // Cycle counters
-    output logic                   o_stat_busy,
-    output logic                   o_stat_iter_done,
-    output logic     [    K_W-1:0] o_stat_k
+    output logic                    o_stat_busy,
+    output logic                    o_stat_iter_done,
+    output logic      [    K_W-1:0] o_stat_k
 );
 
   half_cfg_t                                      cfg;
@@ -216,6 +213,30 @@ module fol_siso
     (half_done && cfg.outer) |->
     (wr_count_r == CODED_W'(2 * (int'(cfg.k) + CRC_BITS + TAIL_BITS))))
   else $error("fol_siso: %0d extrinsic writes in the half", wr_count_r);
+
+  // Check that the datapath takes buffer and metric words in the cycle after
+  // their read
+  tag_t [ NUM_LANES-1:0] tag_r;
+  logic [           1:0] buf_read_r;
+  logic [ALPHA_RAMS-1:0] alpha_read_r;
+
+  always_ff @(posedge i_clk) begin
+    tag_r        <= tag;
+    buf_read_r   <= buf_rd_en;
+    alpha_read_r <= alpha_rd_en;
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_read_chk
+    a_buf_read_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_r[l].valid && (tag_r[l].rec != REC_BWD || cfg.outer) |-> buf_read_r[tag_r[l].buf_sel])
+    else $error("fol_siso: lane %0d took a buffer word without its read", l);
+
+    a_alpha_read_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_r[l].valid && tag_r[l].rec == REC_BWD |-> alpha_read_r != '0)
+    else $error("fol_siso: lane %0d took forward metrics without their read", l);
+  end
 `endif
 
 endmodule

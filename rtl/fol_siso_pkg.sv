@@ -10,8 +10,6 @@ package fol_siso_pkg;
   localparam int BR_W = 10;
   localparam int SUM_W = 13;
   localparam int OUT_W = 14;
-  localparam logic signed [MET_W-1:0] MET_MIN = -(2 ** (MET_W - 1));
-  localparam logic signed [MET_W-1:0] MET_MAX = 2 ** (MET_W - 1) - 1;
   localparam logic signed [OUT_W-1:0] EMPTY_MAX = -2048;
   localparam int EXT_MAX = 31;
 
@@ -40,7 +38,6 @@ package fol_siso_pkg;
   } entry_t;
 
   localparam int ENTRY_W = $bits(entry_t);
-  localparam int INNER_WORD_W = INNER_STATES * MET_W + ENTRY_W;
 
   typedef logic signed [MET_W-1:0] met_t;
   typedef logic [COR_W-1:0] cor_t;
@@ -104,5 +101,8 @@ package fol_siso_pkg;
     end
     return half[EXT_W-1:0];
   endfunction
+
+  // Configuration fields read by fol_siso
+  typedef struct packed {logic [MAXSTAR_ENTRIES-1:0][MAXSTAR_W-1:0] maxstar;} siso_cfg_t;
 
 endpackage

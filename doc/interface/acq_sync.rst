@@ -87,7 +87,9 @@ its threshold does not depend on the scale of the reference or of the input.
 
 fol_acq uses no profile field. The profile captured at detection is index
 ``ch_profile[ch]`` and copy ``prof_cur[ch_profile[ch]]``, read in the commit
-slot.
+slot. fol_ingress reads ``ch_profile[ch]`` when it issues the token and
+passes it in ``prof_sel``, so fol_acq sees the select of the cycle before its
+slot starts.
 
 Record fields
 ~~~~~~~~~~~~~

@@ -16,7 +16,8 @@ Ports
 ~~~~~
 
 Both units run on ``i_clk`` with the synchronous active-low ``i_rst_n`` and
-read the configuration on ``i_cfg``.
+read the configuration fields they use on ``i_cfg`` (``ingress_cfg_t`` and
+``spill_cfg_t``).
 
 .. list-table::
    :header-rows: 1
@@ -120,7 +121,8 @@ Slot schedule
 ``o_slot`` is high for one cycle every 20 cycles. The first pulse is 19 cycles
 after ``o_init_done`` rises (cycle 147 after reset), and the schedule then runs
 freely, whatever the load or the quiesce bit. Each slot carries at most one
-token on ``o_tok``, which is valid at the slot edge that ends the slot.
+token on ``o_tok``, which is valid only in the cycle of the slot edge that
+ends the slot.
 
 In cycle 1 of every slot fol_ingress picks the token for the next slot edge by
 the first rule that applies:
@@ -184,6 +186,9 @@ fol_ingress fills these fields of ``fe_tok_t`` and sets every other field to
    * - ``ch``
      - channel
      - channel
+   * - ``prof_sel``
+     - ``ch_profile[ch]`` at the slot edge
+     - ``ch_profile[ch]`` at the slot edge
    * - ``sample``
      - I and Q of the sample
      - 0
