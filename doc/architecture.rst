@@ -168,6 +168,11 @@ bursts is split between the stages as follows.
      - far below the 1e-3 that would show against decoding errors at BER
        1e-4
 
+The crossing rate and the share missed at the threshold come from a study
+of the statistic in floating point on 1.7 million noise samples and 1,200
+bursts, which is not a make target. The measured totals are given under
+Measured results below.
+
 A slip is a burst that was detected and verified and fails to decode with
 synchronization in the loop, while the same samples, synchronized ideally,
 decode. The frequency error at the handover is the largest threat to
@@ -282,6 +287,67 @@ the error terms arrive about five symbols late, so the loop gains are those
 of the earlier design. The slip target is at most 1e-4 of detected bursts
 at the operating point.
 
+Measured results
+~~~~~~~~~~~~~~~~
+
+The checks below ran on the bit-exact model with the reset settings, the
+default preamble and the link profile. The paired runs pass the same bursts
+and noise through the present rules and through the earlier rules (the
+non-coherent statistic with the differential lead check, as of revision
+8723ab8), both with the reference of the present default preamble. They ran
+fewer bursts than the 2,000 of ``make link-sync`` for time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 12 30 16
+
+   * - Check
+     - Target
+     - Result
+     - Make target
+   * - Early commits, 1,000 strong bursts (20 to 30 dB, K = 64) at ±0.02
+       cycle per symbol, each behind another burst at the minimum guard
+     - 0
+     - 0, every commit within 1.5 samples of the peak
+     - ``make link-acq-early``
+   * - Same, 1,000 bursts after a channel reset and 192 to 256 samples of
+       noise
+     - 0
+     - 0, every commit within 1.5 samples of the peak
+     - ``make link-acq-early``
+   * - Missed bursts, default build, K = 1,024, 4.48 dB
+     - at most 1%
+     - 2.88% (23 of 800), against 23.50% (188) with the earlier rules,
+       missed
+     - ``make link-acq-paired``
+   * - Missed bursts, lean build, K = 1,024, 4.54 dB
+     - at most 1%
+     - 1.75% (7 of 400), against 32.50% (130) with the earlier rules,
+       missed
+     - ``make link-acq-paired``
+   * - Slips of detected bursts, default build
+     - at most 1e-4
+     - 2.7e-2 (21 of 777), missed
+     - ``make link-acq-paired``
+   * - Slips of detected bursts, lean build
+     - at most 1e-4
+     - 2.3e-2 (9 of 393), missed
+     - ``make link-acq-paired``
+   * - Lead H_min apart and the complement of the lead, 30 dB
+     - refused
+     - refused in both builds
+     - ``make test`` (``dv/tests/model``)
+
+The missed bursts of the present rules are mostly peaks under the threshold,
+then verification failures after a large frequency error, and a few commits
+on noise or sidelobes ahead of the burst. Nearly every decoding
+failure of a detected burst at the operating point is a slip, so the carrier
+loop, not acquisition, now limits the synchronization loss. Its pull-in
+needs a frequency estimate better than the preamble can give, for example
+from the pilot groups, and that change is not made here. ``make link-sync``
+reports the slip share at every Eb/N0 point but was not run again for this
+design.
+
 Decoder
 -------
 
@@ -326,6 +392,25 @@ response.
 
 A small arbiter merges the write bursts of fol_spill (ID 0) and fol_out (ID
 1), one whole burst at a time. Reads belong to fol_jobq alone.
+
+Configuration
+-------------
+
+fol_regs holds the register set (``cfg_t``). fol_top picks each unit's fields
+out of it into a packed struct of the unit's package (``ingress_cfg_t``,
+``acq_cfg_t``, ``sync_cfg_t``, ``fade_cfg_t``, ``mf_cfg_t``,
+``spill_cfg_t``, ``jobq_cfg_t``, ``siso_cfg_t`` and ``out_cfg_t``), which the
+unit takes on ``i_cfg``. A unit's port list therefore shows what it reads,
+and its pins stay few enough that its layout is sized by its cells. The
+front-end stages that index the profile copies get a table of only the
+profile fields they use (``acq_prof_t``, ``fade_prof_t``, ``mf_prof_t`` and
+``spill_prof_t``). fol_ilv takes no configuration, only the profile under
+check from fol_regs.
+
+The 128-entry channel profile select reaches fol_ingress only. fol_ingress
+looks the channel's select up when it issues a token and carries it in the
+token's ``prof_sel`` field, and fol_acq takes the candidate profile from
+there.
 
 SRAM budget
 -----------
@@ -406,6 +491,52 @@ push holds the read of the next head entry off for one cycle.
      -
      -
      - 157,888
+
+Read timing
+~~~~~~~~~~~
+
+The read data of every RAM wrapper is valid only in the cycle after the read.
+In any other cycle, including idle cycles and the cycles after a write, the
+output is undefined, because the ASAP7 macros define nothing more. A unit
+that needs a word later must capture it in that cycle. Every user takes its
+read data in the cycle after the read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - RAM
+     - Where the read data is taken
+   * - Channel context
+     - The record is read in the cycle before the slot edge, and fol_acq
+       takes the token, record included, at that edge.
+   * - Soft-symbol staging
+     - The merge of a new symbol writes the word back in the cycle after its
+       read, and the AXI write engine of fol_spill captures a half in the
+       cycle after its read.
+   * - Ring state and pending slots
+     - fol_spill loads the word at the phase after ``PH_READ``, and the
+       returns, rewinds, pending-slot writes and admissions capture it in
+       the second step of their access.
+   * - Job queue
+     - The head entry is captured in ``HEAD_READ``, the cycle after its read.
+       A push in that cycle is written at the next edge and cannot disturb it.
+   * - Working banks, extrinsic store
+     - fol_siso writes each LLR and a priori value into its input buffer in
+       the cycle after the read, and keeps the first a priori value of an
+       outer step in a register.
+   * - Decision bank
+     - The flush compares each byte in the cycle after its read, and fol_out
+       takes payload bytes only while ``o_dec_rd_valid`` is high.
+   * - Check map, forward metrics, input buffers
+     - The checker and the engine datapath use the word in the stage after
+       the read.
+
+In simulation the wrappers show pseudo-random data in every cycle other than
+the one after a read, in both the behavioral and the macro-mapped build, so
+a unit that relied on a held output would fail its tests. An assertion at
+the end of each user checks that the data it takes was read in the cycle
+before.
 
 Deviations
 ----------

@@ -113,11 +113,20 @@ def decode_outcome(job):
     raise AssertionError("unreachable")
 
 
+# Header bits that the decoder uses; every bit above them is ignored
+USED_BITS = {"k": 0x7FF, "num_syms": 0xFFF, "f1": 0xFFF, "f2": 0xFFF}
+
+
+def used(hdr, name):
+    return hdr[name] & USED_BITS.get(name, 0xFFFF)
+
+
 def header_fits(hdr):
     """The header rule of the jobs section: sizes the decoder can hold."""
-    n = 2 * (hdr["k"] + 20)
-    return (64 <= hdr["k"] <= 1024 and hdr["k"] % 8 == 0 and hdr["num_syms"] <= BANK_SYMS
-            and hdr["f1"] < n and hdr["f2"] < n)
+    k = used(hdr, "k")
+    n = 2 * (k + 20)
+    return (64 <= k <= 1024 and k % 8 == 0 and used(hdr, "num_syms") <= BANK_SYMS
+            and used(hdr, "f1") < n and used(hdr, "f2") < n)
 
 
 def expected_result(job, aborts):
@@ -138,7 +147,7 @@ def expected_result(job, aborts):
     return {
         "ch": job.ch, "status": OK if crc_ok else CRC_FAIL, "seq": job.seq,
         "iterations": iterations, "crc_ok": crc_ok, "early_stop": early, "decoded": 1,
-        "k": hdr["k"], "num_syms": hdr["num_syms"], "snr": hdr["snr"], "freq": hdr["freq"],
+        "k": used(hdr, "k"), "num_syms": used(hdr, "num_syms"), "snr": hdr["snr"], "freq": hdr["freq"],
         "timing": hdr["timing"],
     }
 
@@ -168,7 +177,7 @@ class Env:
     """
 
     def __init__(self, dut, rng, ring_size, jobs, max_cycles, ar_ready_p=0.7, r_valid_p=0.8,
-                 free_ready_p=0.4, res_ready_p=0.5, half_cycles=(4, 20), release_delay=(5, 40)):
+                 free_ready_p=0.4, res_ready_p=0.5, half_cycles=(4, 20), release_delay=(5, 40), outer_lead=None):
         self.dut = dut
         self.rng = rng
         self.ring_size = ring_size
@@ -181,6 +190,7 @@ class Env:
         self.res_ready_p = res_ready_p
         self.half_cycles = half_cycles
         self.release_delay = release_delay
+        self.outer_lead = outer_lead
         self.cycle = 0
         self.mem = bytearray(ring_size * PAGE * 128)
         self.slverr = set()
@@ -217,6 +227,8 @@ class Env:
         self.eng_read_prev = None
         self.eng_count = 0
         self.eng_phase = "idle"
+        self.eng_lead = None
+        self.outer_early = 0
         self.bank_llr_checked = 0
 
         # Result writer stand-in
@@ -370,9 +382,9 @@ class Env:
             assert not (self.quiesced and self.cycle > self.quiesced_at + 2), (
                 f"job {tag} started while quiesced")
             checks = {
-                "k": hdr["k"], "num_syms": hdr["num_syms"], "d": hdr["d"], "p": hdr["p"],
+                "k": used(hdr, "k"), "num_syms": used(hdr, "num_syms"), "d": hdr["d"], "p": hdr["p"],
                 "pilot_pat": hdr["pilot_pat"], "start_state": (hdr["iter_state"] >> 4) & 3,
-                "gen0": hdr["gen0"], "gen1": hdr["gen1"], "f2": hdr["f2"],
+                "gen0": hdr["gen0"], "gen1": hdr["gen1"], "f2": used(hdr, "f2"),
                 "iter_limit": hdr["iter_state"] & 15, "isi_w": hdr["isi_w"],
             }
             for name, want in checks.items():
@@ -392,6 +404,10 @@ class Env:
         self.eng_job = job
         self.eng_outer = outer
         self.eng_count = self.rng.randint(*self.half_cycles)
+        self.eng_lead = None
+        if outer and self.outer_lead is not None:
+            self.eng_lead = self.rng.randint(*self.outer_lead)
+            self.eng_count = max(self.eng_count, self.eng_lead + 1)
         self.eng_phase = "half"
 
     def drive(self):
@@ -453,9 +469,19 @@ class Env:
                 inp["llr_rd"] = self.eng_reads.pop()
             elif not self.eng_reads:
                 self.eng_count -= 1
+
+                # Report the outer results ahead of the end of the half
+                if self.eng_lead is not None and self.eng_count == self.eng_lead:
+                    crc_ok, same = self.eng_job.script[self.eng_iter]
+                    dut.i_outer_done.value = 1
+                    dut.i_crc_ok.value = crc_ok
+                    dut.i_dec_same.value = same
+                    self.outer_early += 1
                 if self.eng_count <= 0:
                     dut.i_half_done.value = 1
-                    if self.eng_outer:
+                    if self.eng_outer and self.eng_lead is not None:
+                        self.eng_phase = "idle"
+                    elif self.eng_outer:
                         self.eng_phase = "outer_wait"
                         self.eng_count = rng.randint(1, 5)
                     else:
@@ -611,6 +637,36 @@ async def errors_and_flags(dut):
     await env.run()
     counts = env.check()
     assert counts.get(SPILL_ERROR) == 1 and counts.get(ABORTED) == 2 and counts.get(FETCH_ERROR) == 4
+
+
+@cocotb.test()
+async def header_high_bits(dut):
+    """Header bits above the used widths of K, spilled symbols, f1 and f2 are ignored (M6)."""
+    ring_size = 1
+    await reset(dut, ring_size)
+    rng = random.Random(303)
+    plan = [(ch, 120 + 40 * ch, {"at": 8 * ch}) for ch in range(6)]
+    jobs = ring_jobs(rng, ring_size, plan)
+
+    # Set high bits over valid low bits, and once over a K that stays out of range
+    jobs[0].header["k"] |= 0xF800
+    jobs[1].header["num_syms"] |= 0xF000
+    jobs[2].header["f1"] |= 0xF000
+    jobs[3].header["f2"] |= 0x8000
+    jobs[4].header["k"] |= 0x0800
+    jobs[4].header["f2"] |= 0x1000
+    jobs[5].header["k"] = 0x8000 | 1032
+    for job in jobs:
+        dut._log.info("job %d: K %#06x, symbols %#06x, f1 %#06x, f2 %#06x, fits %s", job.tag, job.header["k"],
+                      job.header["num_syms"], job.header["f1"], job.header["f2"], header_fits(job.header))
+
+    env = Env(dut, rng, ring_size, jobs, max_cycles=60_000)
+    await env.run()
+    counts = env.check()
+    dut._log.info("header_high_bits: results %s", {STATUS_NAME[k]: v for k, v in counts.items()})
+    assert counts.get(FETCH_ERROR) == 1, f"expected one FETCH_ERROR, got {counts}"
+    for job in jobs[:5]:
+        assert job.result["decoded"] == 1, f"job {job.tag} with high header bits was not decoded"
 
 
 @cocotb.test()
@@ -877,6 +933,29 @@ async def abort_mark_survives_later_entry(dut):
     assert status == ABORTED, f"job 2 completed as {STATUS_NAME[status]}, expected ABORTED"
     assert env.by_tag[3].result["status"] == SPILL_ERROR
     assert env.by_tag[1].result["decoded"] == 1, "job 1 was not decoded"
+
+
+@cocotb.test()
+async def outer_done_before_half_done(dut):
+    """The engine reports each outer half's CRC and comparison results one to three cycles before the half
+    ends, and iteration control still counts them."""
+    ring_size = 1
+    await reset(dut, ring_size)
+    rng = random.Random(707)
+    plan = [
+        (0, 200, {"at": 0, "script": [(0, 0), (1, 1)] + [(0, 0)] * 14}),
+        (1, 150, {"at": 10, "iter_limit": 3, "script": [(1, 1)] * 16}),
+        (2, 120, {"at": 20, "iter_limit": 6, "script": [(1, 1), (1, 0), (0, 1), (1, 1)] + [(0, 0)] * 12}),
+        (0, 80, {"iter_limit": 2, "script": [(0, 0)] * 16}),
+        (3, 60, {"at": 40, "iter_limit": 1, "script": [(1, 1)] * 16}),
+    ]
+    jobs = ring_jobs(rng, ring_size, plan)
+    env = Env(dut, rng, ring_size, jobs, max_cycles=60_000, outer_lead=(1, 3))
+    await env.run()
+    counts = env.check()
+    dut._log.info("%d outer results came ahead of their half's end", env.outer_early)
+    assert env.outer_early >= 10, f"only {env.outer_early} outer results came early"
+    assert counts.get(OK, 0) + counts.get(CRC_FAIL, 0) == len(jobs)
 
 
 def test_jobq():

@@ -16,6 +16,7 @@ from top_env import (
     front_end_config,
     model_spills,
     spilled_symbols,
+    macro_entries,
     top_entries,
 )
 
@@ -55,7 +56,7 @@ class Traffic:
         self.model_error = None
 
     def add(self, ch, profile, count=1, info=None, gap=(64.0, 96.0), blank_after_lead=False,
-            status=None, require=records.STATUS_OK, max_freq=MAX_FREQ):
+            status=None, require=records.STATUS_OK, max_freq=MAX_FREQ, level=LEVEL):
         """Append count bursts to channel ch's stream."""
         re_parts, im_parts = self.streams.setdefault(ch, ([], []))
         for _ in range(count):
@@ -66,7 +67,7 @@ class Traffic:
                                                      esn0_db=ESN0_DB)
             start = int(np.ceil(impairments.delay))
             length = start + 2 * len(bst.alpha) + 8
-            re_samples, im_samples = channel.received_iq(bst, length, impairments, self.rng, LEVEL)
+            re_samples, im_samples = channel.received_iq(bst, length, impairments, self.rng, level)
             if blank_after_lead:
                 cut = start + 2 * (burst.PREAMBLE_LEN + profile.lead_len)
                 re_samples[cut:] = 0
@@ -409,6 +410,37 @@ async def zero_data_llrs(dut):
     await finish(env, traffic, run_cycles(traffic, env))
 
 
+def aw_windows(closed=4_000, opened=300):
+    """Hold AWREADY low for long stretches, so that writes of both sources wait together."""
+    while True:
+        for _ in range(closed):
+            yield True
+        for _ in range(opened):
+            yield False
+
+
+@cocotb.test()
+async def write_paths_meet(dut):
+    """Spill and result writes ask for the write address channel in the same cycle."""
+    profile = profile_with()
+    channels = [9, 10, 11]
+    env, cfg = await bring_up(dut, 26, {0: profile}, channels)
+
+    # Close AW for long stretches, so that the result writes of one channel wait
+    # together with the spill writes of the next. Keep each stretch below one
+    # half of 16 symbols (6,400 cycles here), because a half that waits longer
+    # is a staging overrun and a spill error.
+    env.mem.ram.write_if.aw_channel.set_pause_generator(aw_windows())
+
+    # Start each channel half a burst (252 samples) after the one before
+    traffic = Traffic(env, 26)
+    for index, ch in enumerate(channels):
+        offset = 252.0 * index
+        traffic.add(ch, profile, gap=(offset, offset + 1.0))
+    traffic.start(cfg)
+    await finish(env, traffic, run_cycles(traffic, env))
+
+
 @cocotb.test()
 async def spill_slverr(dut):
     """SLVERR on one spill write in mid-burst gives SPILL_ERROR, and the ring recovers."""
@@ -434,6 +466,18 @@ async def spill_slverr(dut):
     env.check(final=True)
 
 
+@cocotb.test()
+async def long_burst(dut):
+    """One burst of K = 1,024, which reaches the last rows of the working bank and the extrinsic store."""
+    profile = profile_with(k=1024, f1=101, f2=522)
+    env, cfg = await bring_up(dut, 25, {0: profile}, [19], frame_cycles=ONE_CHANNEL_FRAME)
+    dut._log.info("long_burst: %d spilled symbols", profile.num_syms)
+    traffic = Traffic(env, 25)
+    traffic.add(19, profile)
+    traffic.start(cfg)
+    await finish(env, traffic, run_cycles(traffic, env, extra=1_000_000))
+
+
 # pytest entry points
 TOP_TESTS = [
     "one_channel",
@@ -449,7 +493,8 @@ TOP_TESTS = [
     "zero_data_llrs",
     "spill_slverr",
 ]
-LEAN_TESTS = ["one_channel", "zero_data_llrs"]
+LEAN_TESTS = ["one_channel", "zero_data_llrs", "write_paths_meet"]
 
 
 test_top, test_top_lean = top_entries("test_top", TOP_TESTS, LEAN_TESTS, ports_only=True)
+test_top_macros = macro_entries("test_top", ["long_burst"])

@@ -118,8 +118,10 @@ These targets run outside CI:
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-fade` | burst error rate in Clarke fading with and without fade compensation | 14 minutes on 2 workers |
+| `make link-acq` | early commits on strong bursts (`link-acq-early`) and missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`) | 7 minutes and about 1.5 hours for 2,000 bursts a build on 3 workers |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
+| `make pins` | input and output bits of every unit as its own top, from Yosys | under a minute |
 | `make pnr UNIT=<unit>` | the stock ORFS flow on one unit to a routed layout, checked at the slow and fast corners (`doc/layout.rst`) | one to several hours |
 | `make pnr-gate UNIT=<unit>` | the routed netlist of a unit in Icarus from X through reset | minutes |
 
@@ -128,14 +130,21 @@ MISS line against its target and exit non-zero on a miss. `LINK_ARGS` passes
 options such as burst counts (`dv/link/common.py`). `make link-sync` runs the
 whole front-end model on every sample, about 1 s of one core for a K = 1,024
 burst, so its 2,000-burst count and its sweep take hours on a few workers.
+`ACQ_ARGS` passes options to the two `link-acq` scripts.
 
 The tests are in `dv/tests/<unit>/` for each unit, `dv/tests/top/` for the
 whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
 for detection, verification, tracking, spilled LLRs and headers,
 `test_resets.py`, `test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
-range edges and Doppler rate), `dv/tests/load/` for the reduced load test and
-`dv/tests/model/` for the reference model itself. The reference model is in
+range edges and Doppler rate, `test_ports.py` for every bit of the bus ports,
+`test_rings.py` for full rings, busy channels and channel resets in the spill
+and the queue, `test_reprofile.py` for a commit on the cycle a burst ends),
+`dv/tests/load/` for the reduced load test, `dv/tests/ram/` for the RAM
+wrappers in their macro mapping and `dv/tests/model/` for the reference model
+itself. `test_top_macros`, `test_resets_macros` and `test_load_ci_macros` run
+the whole block with the RAM wrappers mapped to macro models, in the default
+and the lean build. The reference model is in
 `dv/model/`: the transmitter and channels, the bit-exact fixed-point front end
 and decoder, their batch versions and floating-point twins. The proofs are in
 `dv/formal/`, the assertions they share with simulation in `dv/sva/`, and the
@@ -149,7 +158,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.69 and 11.62 | `make test` (`dv/tests/siso`) |
 | Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.05 and 9.62 | `make test` (`dv/tests/siso`) |
 | 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue and no missed detection. Engine busy 48.8 %, 9.58 cycles per bit and iteration, deepest backlog 126 jobs, worst burst end to completion 23.6 ms. Measured before the single-port job queue and working banks and the loader change of fol_siso, and not run again since | `make load` |
-| Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL | `make test` (`dv/tests/load`) |
+| Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL, also with the RAM wrappers mapped to macro models in the default and the lean build | `make test` (`dv/tests/load`) |
 | Mixed burst lengths of review finding R14 | drops counted | 1 pending drop in each of the two cases, measured before the changes named above | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 157,888 | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 4,446 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
@@ -161,13 +170,17 @@ cover points in `dv/sva/*_cov.sv`.
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
+| Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 2.88 % (23 of 800, earlier rules 23.50 %), lean build 1.75 % (7 of 400, earlier rules 32.50 %), missed | `make link-acq-paired` |
+| Slips of detected bursts at the same point | at most 1e-4 | 2.7e-2 in the default build, 2.3e-2 in the lean build, missed | `make link-acq-paired` |
+| Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %) and the lean build's top level (93.8 % of branches). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers | `make coverage` |
-| Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses | `make coverage` |
-| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build | `make coverage` |
-| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 3 more killed by tests added for them, 9 proved equivalent, 12 listed below as known issues | `make mutants-all` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
+| Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses, measured before the port and ring tests | `make coverage` |
+| Same, port bits left by the port and ring tests | every bit | 8 bits in each build, which no allowed transfer drives, listed as known misses | coverage data of `test_ports.py`, `test_rings.py` and `test_reprofile.py` |
+| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build, measured before the ring and reprofile tests, which hit the other two | `make coverage` |
+| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
 | CI sample of 30 mutants | every survivor explained | 21 killed, 8 proved equivalent, 1 waived | `make mutants` |
-| Correctness properties | proved | 17 of 17 tasks pass: six proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
+| Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
 The link figures come from the bit-exact model. Eb/N0 counts the energy of
@@ -183,27 +196,35 @@ meet the same budget when joined (`doc/layout.rst`).
 
 ## Known issues
 
-- Acquisition misses far more bursts than the 1 % target: 28.4 % in the
-  default build and 35.3 % in the lean build, over 2,000 K = 1,024 bursts at
-  ideal synchronization plus 0.5 dB (`make link-sync`). Most misses are
-  correct detections that then fail verification at the end of the lead,
-  because eight lead symbols and the phase carried from the preamble are too
-  little at an Es/N0 near 0.8 dB. A two-stage acquisition (the segment
-  correlations combined coherently over a bank of seven frequency
-  hypotheses, a 12-sample hold, verification of 19 lead symbols at full
-  precision, and loops that pull in on the lead) was designed, reviewed and
-  built with its model. On 2,000 paired bursts at the operating point it
-  missed 1.10 % against 24.85 % for the present rules, but it is not in this
-  release. It committed early on the rising edge of a strong preamble that
-  follows another burst, which lost 12 of the 256 bursts of the reduced load
-  case at 14 dB and a burst of `axi_backpressure`. It also grew fol_acq by
-  about 19 %, passed some leads of another pattern, and slipped about 2 % of
-  the detected bursts.
-- The looser lead-check factor of 6, kept to reject a noise candidate of the
-  reduced load case, drops more real bursts near Es/N0 = 0 dB than the
-  factor of 4 did (review row AL4). After a missed burst, false alarms in its
-  data can also cost the next burst (AL3). The 0 dB acquisition figures in
-  the specification were measured before the present rules and say so.
+- The two-stage acquisition of the architecture document is specified and
+  modelled, but the RTL of fol_acq, fol_sync and fol_mf still implements the
+  earlier rules, and fol_regs still resets `ACQ_THR` and the default
+  profile's verification threshold to the earlier values. Until that RTL
+  lands, the unit tests of these units and the top-level tests compare the
+  earlier RTL with the present model and fail, and the area limit of the
+  four front-end units (111,993 cells in `make synth`) is not checked.
+- Acquisition still misses more bursts than the 1 % target at ideal
+  synchronization plus 0.5 dB: 2.88 % of 800 bursts in the default build
+  and 1.75 % of 400 in the lean build, against 23.50 % and 32.50 % for the
+  earlier rules on the same bursts (`make link-acq-paired`). The paired runs
+  are shorter than 2,000 bursts for time. The `make link-sync` rows above
+  were measured on the earlier rules.
+- 2.7 % of the detected bursts in the default build and 2.3 % in the lean
+  build slip, against a target of at most 1e-4. The preamble leaves a
+  frequency error of about 0.002 cycle per symbol RMS at the operating
+  point, and the carrier loop, fed four symbols late by the matched filter,
+  does not pull it in before the data. A frequency estimate from the pilot
+  groups is the next step.
+- In the default build the complement of a lead pattern passes verification
+  at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
+  estimate takes its sign from the last lead symbols. The interface
+  specification gives the lead distance that profiles must keep.
+- After a long burst that was not received, the noise floor level has
+  followed that burst's level, and the strong-signal floor no longer keeps
+  the next burst from committing early on a sidelobe.
+- The redesigned acquisition has not had the independent review that the
+  design review document describes, and its detection budget comes from
+  float studies and formulas, not from a make target.
 - The synchronization loss misses its target by far. Its sweep was stopped
   for time with the bit error rate still well above 1e-4, at 1.9e-3 at
   5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
@@ -219,46 +240,66 @@ meet the same budget when joined (`doc/layout.rst`).
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
   below 95 % of lines (no tests or waivers were added while their redesign
-  was under way), the RAM wrappers' shape-choice functions run only at
-  elaboration and are not waived yet, the lean build misses one branch of
-  the top level, 27 (default) and 31 (lean) top-level port bits do not toggle both
-  ways, and the cover points of a reprofile at a burst end and of a full ring
-  are not hit. Toggle counts include the random values before reset, and
-  several cover points read internal signals of fol_spill, fol_spill_wr and
-  fol_jobq.
-- Mutants: 12 survivors of the campaign are not closed. M48, M129, M140, M141
-  and M151 are probably equivalent but not proved, M53, M128 and M174 only
-  move a cycle within a limit that no test checks, and M71, M180, M186 and
-  M188 need stimulus that no test makes (`dv/mutants/mutants.tsv` gives each
+  was under way). Eight port bits in each build never toggle, because no
+  transfer of the interface section drives them (`m_axi_araddr[0]`, `[1]`
+  and `[3]`, `m_axi_arlen[1]` and `[7]`, `m_axi_awlen[5]` and `[7]`,
+  `m_axi_wstrb[0]`). They are listed, not waived. The other port bits and
+  cover points that were listed are hit by `test_ports.py`, `test_rings.py`
+  and `test_reprofile.py`, the RAM wrappers' shape-choice functions are
+  waived because they run only at elaboration, and the lean top-level branch
+  is hit by `write_paths_meet`. This was checked on the coverage data of
+  those tests alone, not by `make coverage` over a whole `make test`. Toggle
+  counts include the random values before reset, so some bits that the ports
+  never drive count as toggled, and several cover points read internal
+  signals of fol_spill, fol_spill_wr and fol_jobq.
+- Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
+  M141 are probably equivalent but not proved. M53 and M174 only move a cycle
+  that the specification does not state, and M128 changes the cycles of no
+  half that the budget tests run (`dv/mutants/mutants.tsv` gives each
   reason). The front-end units were not drawn in the campaign. M25 stays
   waived: it differs only if a held profile copy changes in mid-burst, which
   fol_regs never allows, and no proof was made.
+- The outer-half figures of the cycle table in the decoder section of the
+  specification are below what the engine testbench counts: 420 against 421
+  at K = 64, 550 against 552 at K = 80, 1,584 against 1,591 at K = 256 and
+  6,240 against 6,271 at K = 1,024 (`make test`, `dv/tests/siso`). The
+  inner-half figures agree.
 - Completion of every job is proved in parts. The job queue is proved at a
   depth of 4 (full queue and abort of a full queue included), while its
   bounded and progress checks run at depth 2. The spill part is proved at 2
-  channels under stated assumptions about the rest of fol_spill, without the
-  write-position rewind after a drop, and one planted fault there is caught
-  by that proof only. The state-metric range over the real datapath is
-  bounded to depth 6, and `siso_ext` still takes the metrics as free inputs.
+  channels under stated assumptions about the rest of fol_spill, and the
+  write-position rewind after a drop only at a ring of 256 units (checked to
+  depth 14 for any ring size). One planted fault there is caught by the proof
+  only. The state-metric range over the real datapath is bounded to depth 6.
+  The metric and branch widths of the datapath are now parameters, but a
+  PDR run at a 6-bit metric width did not close within 4 minutes, bounded
+  runs at a 7-bit width took over 2 minutes for step 6, and an induction with
+  lemmas on the metric differences of the inner warm-up and backward passes
+  gave no answer within 5 minutes at 7 or 10 bits. The range over a whole
+  recursion is therefore not proved. `siso_ext` still takes the metrics as
+  free inputs.
 - Layout: only fol_out is laid out and passes. fol_siso and fol_ilv were
   pipelined for the port budget (11.84 cycles per bit at K = 80 against
   11.81 before), and their floorplans show −2.7 ps and +92.3 ps with ideal
   clocks, but no unit of the five that the release needs has finished. Every
-  unit carries the whole register set on `i_cfg`, about 4,000 pins, which
-  sets the die size of the small units. The top level is not assembled from
-  the unit layouts, and `make pnr-gate` judges one-bit outputs only.
-- The memory organization was reviewed after its RTL (rows M1 to M6). The
-  macro mapping assumes that a macro holds its read data until its next
-  read, through writes too, which the placeholder macros do not define (M3),
-  and the header bits that the fetch keeps were not checked against the
-  specification (M6). Only 64 macro bits of the 160,000 are spare.
+  unit now takes only its own configuration fields and every layout uses
+  the same 40 % core, but no unit has been laid out since that change. The
+  top level is not assembled from the unit layouts, and `make pnr-gate`
+  judges one-bit outputs only.
+- The memory organization was reviewed after its RTL (rows M1 to M6). Read
+  data of a RAM wrapper is now valid only in the cycle after the read, and
+  every wrapper and macro model scrambles it in other cycles in simulation
+  (M3). The macro-mapped build runs in `make test` on the macro models of
+  `dv/tests/ram`, which are written from that rule. The platform's
+  placeholder macros define no read timing, and no simulation on them or on
+  a netlist with macros was run. Only 64 macro bits of the 160,000 are
+  spare.
 - The per-unit rows of the area and timing tables in `doc/synthesis.rst` are
   from before the memory and area changes. The totals are from `make synth`
   of the RTL before the port-budget changes of fol_siso and fol_ilv.
-- A channel reset with its job in the pending slot is tested at unit level
-  (`dv/tests/spill`) but not at the top level, where it needs 64 queued
-  jobs. The ring's units in use are not visible in a register, so the
-  top-level tests check the ring write positions only.
+- The ring's units in use are not visible in a register, so the top-level
+  tests check the ring write positions, the refusals and the recovery of a
+  full ring only.
 - A profile commit that falls on the detection cycle cannot be placed from
   the ports, so the test places it clearly before and after.
 - The two profile copies (2,112 bits), the acquisition reference (512 bits)
@@ -271,4 +312,7 @@ meet the same budget when joined (`doc/layout.rst`).
   in `CNT_PEND_DROP` (1 in `make load-mixed`).
 - `make test` took about 13 minutes on 8 cores (770 s for 195 tests, with
   coverage counted), against the ten minutes aimed at. The whole `.ci/run`
-  took 23 minutes.
+  took 23 minutes. The six macro-mapped runs added since (two top-level
+  builds and two load-test benches) took 858 s of test time together, about
+  7 minutes on two pytest workers, on a machine shared with other jobs. The
+  whole `make test` and `.ci/run` were not timed again.
