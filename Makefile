@@ -9,7 +9,7 @@ LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 .PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
-	link link-fixed link-sync link-fade link-acq link-acq-early link-acq-paired
+	link link-fixed link-sync link-fade link-acq link-acq-early link-acq-paired link-acq-behind
 
 all: ci
 
@@ -177,7 +177,7 @@ link-fade:
 
 link-acq:
 	@status=0; \
-	for target in link-acq-early link-acq-paired; do \
+	for target in link-acq-early link-acq-paired link-acq-behind; do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	exit $$status
@@ -187,4 +187,7 @@ link-acq-early:
 
 link-acq-paired:
 	$(PYTHON) dv/link/acq_paired.py --jobs $(JOBS) $(ACQ_ARGS)
+
+link-acq-behind:
+	$(PYTHON) dv/link/acq_behind.py --jobs $(JOBS) $(ACQ_ARGS)
 

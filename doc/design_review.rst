@@ -14,7 +14,8 @@ known issues). The rows M belong to the memory organization that fits the
 RAMs into the macro budget (single-port working banks and job queue, any
 number of words per register-file row, a short last row in flops, a lane mask
 gated per macro row). Unlike the others, that change was reviewed after its
-RTL was written. Each row
+RTL was written. The rows F belong to the two-stage front end (coherent
+hypothesis bank, strong-signal floor and lead verification). Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -588,3 +589,62 @@ listed in the README's known issues.
        spilled-symbol count and 11:0 of f1 and f2, so the header check sees
        only the bits the decoder uses. The jobs section now says so.
      - ``header_high_bits`` in ``dv/tests/jobq``
+   * - F1
+     - A burst that is not received (no preamble, another profile's lead, a
+       burst missed or passed over in a blind time) leaves search running
+       over its data, and the floor level F followed its level. A second
+       burst at the 8-symbol guard was then checked against a low floor, and
+       values 17 to 59 samples ahead of its peak committed early. With both
+       bursts at 20 dB and ±0.02 cycle per symbol, 111 of 200 second bursts
+       were lost behind a burst with no preamble and 106 of 200 behind
+       another profile's lead (K = 64).
+     - high
+     - F follows the level at ``noise_shift`` only while L² ≤ 2·F², and
+       otherwise at a fixed shift of 15 on an accumulator with 7 more
+       fraction bits (``noise_frac``). Over the longest burst F covers at
+       most 13.5% of the way to its level, which keeps the floor above the
+       values ahead of the next peak (the argument is in the early-commit
+       section of the architecture document).
+     - ``make link-acq-behind`` on the same bursts: 1 and 2 of 200 lost,
+       and early commits down from 115 and 122 to 1 each. At K = 1,024,
+       7 of 80 lost against 76, which the README lists as a known issue.
+       ``dv/tests/model/test_acq_behind.py``
+   * - F2
+     - A weak burst at the 8-symbol guard behind a strong received burst was
+       missed, because the level estimate still held the first burst's
+       level at the second burst's peak. The floor rose above the peak and
+       the 2-bit history turned into signs only. At Es/N0 0.8 dB and
+       offsets of 0 and ±0.02 cycle per symbol, 71 of 600 weak bursts were
+       lost behind 20 dB and 99 of 600 behind 30 dB (K = 64).
+     - high
+     - At a clean start the level estimate restarts from F and holds for
+       the first seven samples, which cover the rest of the guard tone.
+     - ``make link-acq-behind`` on the same bursts: 21 and 20 of 600 lost,
+       against 26 of 600 for the weak burst with nothing ahead of it.
+       ``dv/tests/model/test_acq_behind.py``
+   * - F3
+     - The phase tolerance of verification left out the neighbour term
+       R1·(p(n + 1) − p(n − 1)) in Q, which enters the sum through |Q|, so
+       the noise-free sum and the phase limit were overstated.
+     - low
+     - The verification section states the sum and the phase limit with
+       the term, and the budget line names it. Subtracting the known term
+       from Q in the lead was tried on the model and left the ratio of the
+       sum's mean to its spread unchanged at the operating point, so the
+       sum is kept as it was.
+     - none (a restatement)
+   * - F4
+     - The frequency written at detection reaches 44,040,192 units of
+       2^-32 cycle per sample, which is ±0.0205 cycle per symbol, not the
+       stated ±0.0214.
+     - low
+     - The figure is corrected in the detection section.
+     - none (a restatement)
+   * - F5
+     - The floor was said to stay under the main peak by 2.7 dB or more.
+       At the operating point it is 2.6 dB under the typical peak and
+       1.3 dB under the smallest.
+     - low
+     - The early-commit section gives both margins, at the operating point
+       and over all γ.
+     - none (a restatement)

@@ -607,3 +607,61 @@ def finish(name, failures, runner):
         print(f"  {failure}", flush=True)
     print(f"{name}: {'FAIL' if failures else 'all targets met'}", flush=True)
     return 1 if failures else 0
+
+
+# Bursts at the minimum guard behind another burst. The first burst is either
+# not received (no preamble, or the lead of another profile), received, or
+# left out as a reference, and the second is the one judged.
+BEHIND_CASES = {
+    "no preamble": dict(first_esn0=20.0, second_esn0=20.0, level=LEVEL),
+    "other lead": dict(first_esn0=20.0, second_esn0=20.0, level=LEVEL),
+    "behind 20 dB": dict(first_esn0=20.0, second_esn0=0.8, level=150.0),
+    "behind 30 dB": dict(first_esn0=30.0, second_esn0=0.8, level=150.0),
+    "alone": dict(first_esn0=None, second_esn0=0.8, level=150.0),
+}
+
+
+def other_lead(profile):
+    """The profile's lead pattern with H_min verified symbols inverted, which verification refuses."""
+    n = profile.lead_len - 5
+    h_min = n * (256 - (profile.verify_thr >> 8)) // 512 + 1
+    return profile.lead_pat ^ sum(1 << (5 + i) for i in range(h_min))
+
+
+def behind_pair(rng, case, k, freq):
+    """Samples of two bursts at the minimum guard, the second burst and its peak sample."""
+    setting = BEHIND_CASES[case]
+    profile = link_profile(k)
+    if case == "no preamble":
+        first = burst.random_burst(rng, profile, preamble=int(rng.integers(0, 1 << 32)))
+    elif case == "other lead":
+        first = burst.random_burst(rng, replace(profile, lead_pat=other_lead(profile)))
+    else:
+        first = burst.random_burst(rng, profile)
+    second = burst.random_burst(rng, profile)
+
+    # Place them back to back and add noise at the second burst's Es/N0
+    starts = [rng.uniform(*LEAD_IN)]
+    starts.append(starts[0] + 2 * len(first.alpha))
+    total = int(starts[1]) + 2 * len(second.alpha) + 64
+    signal = np.zeros(total, dtype=complex)
+    for bst, start, esn0 in zip((first, second), starts, (setting["first_esn0"], setting["second_esn0"])):
+        if esn0 is None:
+            continue
+        amplitude = 10 ** ((esn0 - setting["second_esn0"]) / 20)
+        impairments = channel.Impairments(delay=start, phase=rng.uniform(-np.pi, np.pi), freq=freq,
+                                          amplitude=amplitude)
+        part, _ = channel.receive(bst, total, impairments, rng)
+        signal += part
+    signal = channel.awgn(signal, setting["second_esn0"], rng)
+    i_val, q_val = burst.quantize_iq(signal, setting["level"])
+    return list(zip(i_val.tolist(), q_val.tolist())), second, starts[1] + 63
+
+
+def judge_second(run, second, peak, hold=frontend.ACQ_HOLD):
+    """Whether the first commit near the second burst came early, and whether its job was received."""
+    commits = [n - hold for n in run.detects if peak - 160 <= n - hold <= peak + 64]
+    early = bool(commits) and commits[0] - peak < -1.5
+    received = any(aligned(job, second) and job.detect_sample is not None
+                   and abs(job.detect_sample - hold - peak) < 8 for job in run.bursts)
+    return early, received

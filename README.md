@@ -219,12 +219,22 @@ meet the same budget when joined (`doc/layout.rst`).
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
   specification gives the lead distance that profiles must keep.
-- After a long burst that was not received, the noise floor level has
-  followed that burst's level, and the strong-signal floor no longer keeps
-  the next burst from committing early on a sidelobe.
-- The redesigned acquisition has not had the independent review that the
-  design review document describes, and its detection budget comes from
-  float studies and formulas, not from a make target.
+- Behind a strong K = 1,024 burst that is not received, 7 of 80 bursts at
+  the minimum guard are still lost (`make link-acq-behind`). Most follow a
+  commit in the data of the first burst that passed verification, and the
+  false job blinds the channel over the next burst. Commits in such data
+  also occur at K = 64. The directed test
+  `test_no_early_commit_behind_an_unreceived_burst[no preamble]` has two of
+  them in 24 pairs, one of which loses the next burst in its blind time, and
+  it is a strict expected failure.
+- The detection budget of the redesigned acquisition comes from float
+  studies and formulas, not from a make target. The `make link-acq-early`
+  and `make link-acq-paired` figures above were measured before the floor
+  and level rules of review rows F1 and F2.
+- Weak inputs are lost whatever their SNR. In a side check that is not a
+  make target (20 K = 64 bursts at Es/N0 0.8 dB, no offset), the model
+  received all 20 at an amplitude of 150 LSB, 8 at 70 LSB and none at
+  48 LSB. The cause was not followed up.
 - The synchronization loss misses its target by far. Its sweep was stopped
   for time with the bit error rate still well above 1e-4, at 1.9e-3 at
   5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
