@@ -266,6 +266,27 @@ the error terms arrive about five symbols late, so the loop gains are those
 of the earlier design. The slip target is at most 1e-4 of detected bursts
 at the operating point.
 
+Area
+~~~~
+
+fol_acq, fol_sync, fol_fade and fol_mf together must stay within 111,993
+cells in ``make synth``, their total before this design, so fol_acq grows
+only by what the removed rules give back. fol_acq loses the four segment
+energies (eight 11-bit squarers), the differential sum (twelve 11×11
+products), its magnitude estimate, the lead check with its loud count over
+64 entries and one of its two CORDICs. fol_mf loses the amp²/pow compare of
+the old verification. In exchange fol_acq needs the history energy (an
+adder over the 64 magnitude bits), the hypothesis bank, two squarers for
+Vq, the maximum over seven metrics, the threshold products and a second
+5-bit divider. The bank is folded over the slot: h and −h share their eight
+products, so four 12×9 multipliers fed from the W table finish the four
+pairs in eight cycles, and hypothesis 0 needs only a shift. The threshold
+products (8×24, 16×22 and 24×22 bits) can share one multiplier, because
+X and L² − F² are known early in the slot. fol_mf adds one 8×11 product for
+the verification term. fol_sync and fol_fade change only in their mode
+decode. The cell counts have not been measured, because the RTL is not
+written yet.
+
 Measured results
 ~~~~~~~~~~~~~~~~
 
@@ -273,8 +294,9 @@ The checks below ran on the bit-exact model with the reset settings, the
 default preamble and the link profile. The paired runs pass the same bursts
 and noise through the present rules and through the earlier rules (the
 non-coherent statistic with the differential lead check, as of revision
-8723ab8), both with the reference of the present default preamble. They ran
-fewer bursts than the 2,000 of ``make link-sync`` for time.
+8723ab8), both with the reference of the present default preamble. The
+default build ran 1,600 bursts in two runs of 800 (``ACQ_ARGS="--seed 1"``
+and ``"--seed 2"``), fewer than the 2,000 of ``make link-sync``, for time.
 
 .. list-table::
    :header-rows: 1
@@ -296,7 +318,7 @@ fewer bursts than the 2,000 of ``make link-sync`` for time.
      - ``make link-acq-early``
    * - Missed bursts, default build, K = 1,024, 4.48 dB
      - at most 1%
-     - 2.88% (23 of 800), against 23.50% (188) with the earlier rules,
+     - 3.00% (48 of 1,600), against 25.75% (412) with the earlier rules,
        missed
      - ``make link-acq-paired``
    * - Missed bursts, lean build, K = 1,024, 4.54 dB
@@ -306,7 +328,7 @@ fewer bursts than the 2,000 of ``make link-sync`` for time.
      - ``make link-acq-paired``
    * - Slips of detected bursts, default build
      - at most 1e-4
-     - 2.7e-2 (21 of 777), missed
+     - 2.4e-2 (38 of 1,552), missed
      - ``make link-acq-paired``
    * - Slips of detected bursts, lean build
      - at most 1e-4
