@@ -364,30 +364,30 @@ and ``"--seed 2"``), fewer than the 2,000 of ``make link-sync``, for time.
        at 20 dB, 8-symbol guard, ±0.02 cycle per symbol, K = 64, 200
        pairs per kind
      - none
-     - no preamble 1, other lead 2, against 111 and 106 before the floor
+     - no preamble 1, other lead 1, against 111 and 106 before the floor
        rule
      - ``make link-acq-behind``
    * - Same, K = 1,024, 80 pairs
      - none
-     - 7, against 76 before the floor rule, missed
+     - 6, against 76 before the floor rule, missed
      - ``make link-acq-behind``
    * - Weak burst (Es/N0 0.8 dB) lost behind a 20 dB or 30 dB received
-       burst, 8-symbol guard, offsets 0 and ±0.02, K = 64, 600 pairs each
+       burst, 8-symbol guard, offsets 0 and ±0.02, K = 64, 300 pairs each
      - as alone
-     - 21 and 20, against 71 and 99 before the level restart
+     - 19 and 12, against 37 and 50 before the level restart
      - ``make link-acq-behind``
-   * - Same weak burst with nothing ahead of it, 600 bursts
+   * - Same weak burst with nothing ahead of it, 300 bursts
      -
-     - 26, against 27 before
+     - 13, against 13 before
      - ``make link-acq-behind``
 
-The rows of ``make link-acq-early`` and ``make link-acq-paired`` were
-measured before the floor and level rules of review rows F1 and F2. The
+The rows of ``make link-acq-paired`` were measured before the floor and
+level rules of review rows F1 and F2. ``make link-acq-early`` passed again
+with those rules (no early commit in 2,000 bursts). The
 rows of ``make link-acq-behind`` compare the same burst pairs with and
-without those rules. At K = 1,024 six of the seven bursts still lost
-follow a commit in the data of the burst that is not received. That commit
-passed verification, and its false job blinded the channel over the next
-burst.
+without those rules. At K = 1,024 most of the bursts still lost follow a
+commit in the data of the burst that is not received. That commit passed
+verification, and its false job blinded the channel over the next burst.
 
 The missed bursts of the present rules are mostly peaks under the threshold,
 then verification failures after a large frequency error, and a few commits

@@ -605,22 +605,22 @@ listed in the README's known issues.
        most 13.5% of the way to its level, which keeps the floor above the
        values ahead of the next peak (the argument is in the early-commit
        section of the architecture document).
-     - ``make link-acq-behind`` on the same bursts: 1 and 2 of 200 lost,
-       and early commits down from 115 and 122 to 1 each. At K = 1,024,
-       7 of 80 lost against 76, which the README lists as a known issue.
+     - ``make link-acq-behind`` on the same bursts: 1 and 1 of 200 lost,
+       and early commits down from 115 and 122 to 1 and 0. At K = 1,024,
+       6 of 80 lost against 76, which the README lists as a known issue.
        ``dv/tests/model/test_acq_behind.py``
    * - F2
      - A weak burst at the 8-symbol guard behind a strong received burst was
        missed, because the level estimate still held the first burst's
        level at the second burst's peak. The floor rose above the peak and
        the 2-bit history turned into signs only. At Es/N0 0.8 dB and
-       offsets of 0 and ±0.02 cycle per symbol, 71 of 600 weak bursts were
-       lost behind 20 dB and 99 of 600 behind 30 dB (K = 64).
+       offsets of 0 and ±0.02 cycle per symbol, 37 of 300 weak bursts were
+       lost behind 20 dB and 50 of 300 behind 30 dB (K = 64).
      - high
      - At a clean start the level estimate restarts from F and holds for
        the first seven samples, which cover the rest of the guard tone.
-     - ``make link-acq-behind`` on the same bursts: 21 and 20 of 600 lost,
-       against 26 of 600 for the weak burst with nothing ahead of it.
+     - ``make link-acq-behind`` on the same bursts: 19 and 12 of 300 lost,
+       against 13 of 300 for the weak burst with nothing ahead of it.
        ``dv/tests/model/test_acq_behind.py``
    * - F3
      - The phase tolerance of verification left out the neighbour term

@@ -337,17 +337,19 @@ read.
 
 **7. Floor level and previous metric.** When no candidate was held as read,
 and either warm was 0 as read or fill' = 128, the floor level follows the
-level estimate. With F = ``noise >> 4`` as read, the shift is
+level estimate. With F = ``noise >> 4`` as read, a burst is in sight when
+warm was 1 as read and ``L² > 2·F²``. The floor level then rises slowly on
+an accumulator ``Nx = noise·128 + noise_frac`` with
 
-- ``k = min(noise_shift, floor(log2(fill')))`` while warm' is 0,
-- ``k = 15`` when warm was 1 as read and ``L² > 2·F²`` (a burst is in
-  sight),
-- ``k = noise_shift`` otherwise,
-
-and with ``Nx = noise·128 + noise_frac``,
-
-``Nx' = Nx + ((2048·L − Nx) >> k)``, ``noise = Nx' >> 7``,
+``Nx' = Nx + ((2048·L − Nx) >> 15)``, ``noise = Nx' >> 7``,
 ``noise_frac = Nx' mod 128``.
+
+Otherwise ``noise_frac`` keeps its value and
+
+``noise = noise + ((16·L − noise) >> k)``,
+
+with ``k = noise_shift`` once warm' is 1 and
+``k = min(noise_shift, floor(log2(fill')))`` while it is 0.
 
 Then ``prev_metric = M`` (0 when step 3 did not run).
 

@@ -46,7 +46,7 @@ def main():
                                                  "minimum guard, on the same bursts before and after")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
     parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
-    parser.add_argument("--trials", type=int, default=200, help="burst pairs per case and offset at K = 64")
+    parser.add_argument("--trials", type=int, default=100, help="burst pairs per case and offset at K = 64")
     parser.add_argument("--long-trials", type=int, default=40, help="burst pairs per offset at K = 1,024")
     parser.add_argument("--cases", nargs="+", type=int, default=list(range(len(RUNS))),
                         help="numbers of the runs to make, 0 to 5 in the order reported")

@@ -404,13 +404,14 @@ def parabola_offset(minus, centre, plus):
     return q if num >= 0 else -q
 
 
-def floor_shift(noise_shift, fill, warm, warm_as_read, level, floor):
-    """Averaging shift of the floor level of step 7."""
-    if not warm:
-        return min(noise_shift, fill.bit_length() - 1)
-    if warm_as_read and level * level > 2 * floor * floor:
-        return ACQ_SLOW_SHIFT
-    return noise_shift
+def floor_shift(noise_shift, fill, warm):
+    """Averaging shift of the floor level, a running mean while warm is 0."""
+    return noise_shift if warm else min(noise_shift, fill.bit_length() - 1)
+
+
+def burst_in_sight(warm_as_read, level, floor):
+    """The level is more than 3 dB above the floor level on a settled search view."""
+    return warm_as_read and level * level > 2 * floor * floor
 
 
 def crosses(metric, x, level, floor, acq_thr):
@@ -532,11 +533,16 @@ def acq_step(tok, cfg):
     # out of a burst, wait for fill' = 128, since the history may hold the
     # next preamble before then.
     if not held_as_read and (fill == 128 or not warm_as_read):
-        shift = floor_shift(cfg.noise_shift, fill, warm, warm_as_read, level, common["noise"] >> 4)
-        nx = (common["noise"] << ACQ_NOISE_FRAC) + sv["noise_frac"]
-        nx = nx + ((((16 * level) << ACQ_NOISE_FRAC) - nx) >> shift)
-        common["noise"] = nx >> ACQ_NOISE_FRAC
-        sv["noise_frac"] = nx % (1 << ACQ_NOISE_FRAC)
+        if burst_in_sight(warm_as_read, level, common["noise"] >> 4):
+            # Rise slowly on the wider accumulator, since a shift of 15 on
+            # the four fraction bits of noise would round every step to 0
+            nx = (common["noise"] << ACQ_NOISE_FRAC) + sv["noise_frac"]
+            nx = nx + ((((16 * level) << ACQ_NOISE_FRAC) - nx) >> ACQ_SLOW_SHIFT)
+            common["noise"] = nx >> ACQ_NOISE_FRAC
+            sv["noise_frac"] = nx % (1 << ACQ_NOISE_FRAC)
+        else:
+            shift = floor_shift(cfg.noise_shift, fill, warm)
+            common["noise"] = common["noise"] + ((16 * level - common["noise"]) >> shift)
     sv["prev_metric"] = metric
 
     return replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)

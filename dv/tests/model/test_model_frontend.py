@@ -459,10 +459,10 @@ def test_floor_warm_up_is_a_running_mean():
         floors.append(common["noise"])
 
     # Recompute the floor with a shift of floor(log2(n)) for the n-th level, up to fill 127
-    nx = 0
+    fx = 0
     for n, level in enumerate(levels[:127], start=1):
-        nx = nx + ((2048 * level - nx) >> min(8, n.bit_length() - 1))
-        assert floors[n - 1] == nx >> 7, n
+        fx = fx + ((16 * level - fx) >> min(8, n.bit_length() - 1))
+        assert floors[n - 1] == fx, n
     print(f"level after 127 samples {levels[126]}, floor {floors[126] / 16:.1f}, mean level {np.mean(levels[:127]):.1f}")
     assert abs(floors[126] / 16 - np.mean(levels[:127])) < 0.25 * np.mean(levels[:127])
 

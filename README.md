@@ -219,7 +219,7 @@ meet the same budget when joined (`doc/layout.rst`).
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
   specification gives the lead distance that profiles must keep.
-- Behind a strong K = 1,024 burst that is not received, 7 of 80 bursts at
+- Behind a strong K = 1,024 burst that is not received, 6 of 80 bursts at
   the minimum guard are still lost (`make link-acq-behind`). Most follow a
   commit in the data of the first burst that passed verification, and the
   false job blinds the channel over the next burst. Commits in such data
@@ -228,9 +228,9 @@ meet the same budget when joined (`doc/layout.rst`).
   them in 24 pairs, one of which loses the next burst in its blind time, and
   it is a strict expected failure.
 - The detection budget of the redesigned acquisition comes from float
-  studies and formulas, not from a make target. The `make link-acq-early`
-  and `make link-acq-paired` figures above were measured before the floor
-  and level rules of review rows F1 and F2.
+  studies and formulas, not from a make target. The `make link-acq-paired`
+  figures above were measured before the floor and level rules of review
+  rows F1 and F2, and were not run again with them.
 - Weak inputs are lost whatever their SNR. In a side check that is not a
   make target (20 K = 64 bursts at Es/N0 0.8 dB, no offset), the model
   received all 20 at an amplitude of 150 LSB, 8 at 70 LSB and none at
