@@ -294,9 +294,10 @@ The checks below ran on the bit-exact model with the reset settings, the
 default preamble and the link profile. The paired runs pass the same bursts
 and noise through the present rules and through the earlier rules (the
 non-coherent statistic with the differential lead check, as of revision
-8723ab8), both with the reference of the present default preamble. The
-default build ran 1,600 bursts in two runs of 800 (``ACQ_ARGS="--seed 1"``
-and ``"--seed 2"``), fewer than the 2,000 of ``make link-sync``, for time.
+8723ab8), both with the reference of the present default preamble. Each
+build ran two runs (``ACQ_ARGS="--seed 1"`` and ``"--seed 2"``), 1,600
+bursts in the default build and 800 in the lean build, fewer than the 2,000
+of ``make link-sync``, for time.
 
 .. list-table::
    :header-rows: 1
@@ -323,7 +324,7 @@ and ``"--seed 2"``), fewer than the 2,000 of ``make link-sync``, for time.
      - ``make link-acq-paired``
    * - Missed bursts, lean build, K = 1,024, 4.54 dB
      - at most 1%
-     - 1.75% (7 of 400), against 32.50% (130) with the earlier rules,
+     - 1.75% (14 of 800), against 35.38% (283) with the earlier rules,
        missed
      - ``make link-acq-paired``
    * - Slips of detected bursts, default build
@@ -332,7 +333,7 @@ and ``"--seed 2"``), fewer than the 2,000 of ``make link-sync``, for time.
      - ``make link-acq-paired``
    * - Slips of detected bursts, lean build
      - at most 1e-4
-     - 2.3e-2 (9 of 393), missed
+     - 2.7e-2 (21 of 786), missed
      - ``make link-acq-paired``
    * - Lead H_min apart and the complement of the lead, 30 dB
      - refused

@@ -170,8 +170,8 @@ cover points in `dv/sva/*_cov.sv`.
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
-| Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (7 of 400, earlier rules 32.50 %), missed | `make link-acq-paired` |
-| Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.3e-2 in the lean build, missed | `make link-acq-paired` |
+| Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
+| Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build below lean build | 0.22, 0.34, 0.87 against 0.24, 0.40, 0.95 | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
@@ -205,11 +205,11 @@ meet the same budget when joined (`doc/layout.rst`).
   four front-end units (111,993 cells in `make synth`) is not checked.
 - Acquisition still misses more bursts than the 1 % target at ideal
   synchronization plus 0.5 dB: 3.00 % of 1,600 bursts in the default build
-  and 1.75 % of 400 in the lean build, against 25.75 % and 32.50 % for the
+  and 1.75 % of 800 in the lean build, against 25.75 % and 35.38 % for the
   earlier rules on the same bursts (`make link-acq-paired`). The paired runs
   are shorter than 2,000 bursts for time. The `make link-sync` rows above
   were measured on the earlier rules.
-- 2.4 % of the detected bursts in the default build and 2.3 % in the lean
+- 2.4 % of the detected bursts in the default build and 2.7 % in the lean
   build slip, against a target of at most 1e-4. The preamble leaves a
   frequency error of about 0.002 cycle per symbol RMS at the operating
   point, and the carrier loop, fed four symbols late by the matched filter,
