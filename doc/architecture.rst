@@ -251,7 +251,10 @@ the background by more than 3 dB is followed with a time constant of 32,768
 samples (0.33 s) until it is within 3 dB, and at ``noise_shift`` from there.
 The slow path needs the 7 extra fraction bits of ``noise_frac``, because a
 shift of 15 on the 4 fraction bits of ``noise`` would round every step to
-0. Several strong bursts in a row that are not received raise F further,
+0. The normal path keeps its 4 fraction bits and rounds down, so in noise
+F settles up to 2^(noise_shift − 4) LSB under L. At small input levels this
+leaves a floor in noise too, and the early-commit check at 20 to 30 dB
+relies on it. Several strong bursts in a row that are not received raise F further,
 as a rise of the background would.
 
 Behind a received burst the level estimate restarts from F at the clean
