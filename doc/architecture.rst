@@ -153,7 +153,8 @@ bursts is split between the stages as follows.
      - sidelobe plus noise ahead of the peak, default preamble
    * - Verification misses, n = 19, τ = 64/256
      - 0.3%
-     - includes the phase drift of the frequency error over the lead
+     - noise-free sum of 11.2 symbol amplitudes with the neighbour term in
+       Q, and the phase drift of the frequency error over the lead
    * - Noise commits that verify
      - 5%
      - each such false job blinds the channel for one burst, 4,800 samples
@@ -167,6 +168,11 @@ bursts is split between the stages as follows.
      - at most 1e-4
      - far below the 1e-3 that would show against decoding errors at BER
        1e-4
+
+The crossing rate and the share missed at the threshold come from a study
+of the statistic in floating point on 1.7 million noise samples and 1,200
+bursts, which is not a make target. The measured totals are given under
+Measured results below.
 
 A slip is a burst that was detected and verified and fails to decode with
 synchronization in the loop, while the same samples, synchronized ideally,
@@ -245,7 +251,10 @@ the background by more than 3 dB is followed with a time constant of 32,768
 samples (0.33 s) until it is within 3 dB, and at ``noise_shift`` from there.
 The slow path needs the 7 extra fraction bits of ``noise_frac``, because a
 shift of 15 on the 4 fraction bits of ``noise`` would round every step to
-0. Several strong bursts in a row that are not received raise F further,
+0. The normal path keeps its 4 fraction bits and rounds down, so in noise
+F settles up to 2^(noise_shift − 4) LSB under L. At small input levels this
+leaves a floor in noise too, and the early-commit check at 20 to 30 dB
+relies on it. Several strong bursts in a row that are not received raise F further,
 as a rise of the background would.
 
 Behind a received burst the level estimate restarts from F at the clean
@@ -281,6 +290,118 @@ back) was tried on the model and made the frequency error worse, because
 the error terms arrive about five symbols late, so the loop gains are those
 of the earlier design. The slip target is at most 1e-4 of detected bursts
 at the operating point.
+
+Area
+~~~~
+
+fol_acq, fol_sync, fol_fade and fol_mf together must stay within 111,993
+cells in ``make synth``, their total before this design, so fol_acq grows
+only by what the removed rules give back. fol_acq loses the four segment
+energies (eight 11-bit squarers), the differential sum (twelve 11×11
+products), its magnitude estimate, the lead check with its loud count over
+64 entries and one of its two CORDICs. fol_mf loses the amp²/pow compare of
+the old verification. In exchange fol_acq needs the history energy (an
+adder over the 64 magnitude bits), the hypothesis bank, two squarers for
+Vq, the maximum over seven metrics, the threshold products and a second
+5-bit divider. The bank is folded over the slot: h and −h share their eight
+products, so four 12×9 multipliers fed from the W table finish the four
+pairs in eight cycles, and hypothesis 0 needs only a shift. The threshold
+products (8×24, 16×22 and 24×22 bits) can share one multiplier, because
+X and L² − F² are known early in the slot. fol_mf adds one 8×11 product for
+the verification term. fol_sync and fol_fade change only in their mode
+decode. The cell counts have not been measured, because the RTL is not
+written yet.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The checks below ran on the bit-exact model with the reset settings, the
+default preamble and the link profile. The paired runs pass the same bursts
+and noise through the present rules and through the earlier rules (the
+non-coherent statistic with the differential lead check, as of revision
+8723ab8), both with the reference of the present default preamble. Each
+build ran two runs (``ACQ_ARGS="--seed 1"`` and ``"--seed 2"``), 1,600
+bursts in the default build and 800 in the lean build, fewer than the 2,000
+of ``make link-sync``, for time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 12 30 16
+
+   * - Check
+     - Target
+     - Result
+     - Make target
+   * - Early commits, 1,000 strong bursts (20 to 30 dB, K = 64) at ±0.02
+       cycle per symbol, each behind another burst at the minimum guard
+     - 0
+     - 0, every commit within 1.5 samples of the peak
+     - ``make link-acq-early``
+   * - Same, 1,000 bursts after a channel reset and 192 to 256 samples of
+       noise
+     - 0
+     - 0, every commit within 1.5 samples of the peak
+     - ``make link-acq-early``
+   * - Missed bursts, default build, K = 1,024, 4.48 dB
+     - at most 1%
+     - 3.00% (48 of 1,600), against 25.75% (412) with the earlier rules,
+       missed
+     - ``make link-acq-paired``
+   * - Missed bursts, lean build, K = 1,024, 4.54 dB
+     - at most 1%
+     - 1.75% (14 of 800), against 35.38% (283) with the earlier rules,
+       missed
+     - ``make link-acq-paired``
+   * - Slips of detected bursts, default build
+     - at most 1e-4
+     - 2.4e-2 (38 of 1,552), missed
+     - ``make link-acq-paired``
+   * - Slips of detected bursts, lean build
+     - at most 1e-4
+     - 2.7e-2 (21 of 786), missed
+     - ``make link-acq-paired``
+   * - Lead H_min apart and the complement of the lead, 30 dB
+     - refused
+     - refused in both builds
+     - ``make test`` (``dv/tests/model``)
+   * - Second burst lost behind a 20 dB burst that is not received, both
+       at 20 dB, 8-symbol guard, ±0.02 cycle per symbol, K = 64, 200
+       pairs per kind
+     - none
+     - no preamble 1, other lead 1, against 111 and 106 before the floor
+       rule
+     - ``make link-acq-behind``
+   * - Same, K = 1,024, 80 pairs
+     - none
+     - 6, against 76 before the floor rule, missed
+     - ``make link-acq-behind``
+   * - Weak burst (Es/N0 0.8 dB) lost behind a 20 dB or 30 dB received
+       burst, 8-symbol guard, offsets 0 and ±0.02, K = 64, 300 pairs each
+     - as alone
+     - 19 and 12, against 37 and 50 before the level restart
+     - ``make link-acq-behind``
+   * - Same weak burst with nothing ahead of it, 300 bursts
+     -
+     - 13, against 13 before
+     - ``make link-acq-behind``
+
+The rows of ``make link-acq-paired`` were measured before the floor and
+level rules of review rows F1 and F2. ``make link-acq-early`` passed again
+with those rules (no early commit in 2,000 bursts). The
+rows of ``make link-acq-behind`` compare the same burst pairs with and
+without those rules. At K = 1,024 most of the bursts still lost follow a
+commit in the data of the burst that is not received. That commit passed
+verification, and its false job blinded the channel over the next burst.
+
+The missed bursts of the present rules are mostly peaks under the threshold,
+then verification failures after a large frequency error, and a few commits
+on noise or sidelobes ahead of the burst. Nearly every decoding
+failure of a detected burst at the operating point is a slip, so the carrier
+loop, not acquisition, now limits the synchronization loss. Its pull-in
+needs a frequency estimate better than the preamble can give, for example
+from the pilot groups, and that change is not made here. ``make link-sync``
+reports the slip share at every Eb/N0 point but was not run again for this
+design.
 
 Decoder
 -------

@@ -118,6 +118,7 @@ These targets run outside CI:
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers |
+| `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
 | `make pins` | input and output bits of every unit as its own top, from Yosys | under a minute |
@@ -129,6 +130,7 @@ MISS line against its target and exit non-zero on a miss. `LINK_ARGS` passes
 options such as burst counts (`dv/link/common.py`). `make link-sync` runs the
 whole front-end model on every sample, about 1 s of one core for a K = 1,024
 burst, so its 2,000-burst count and its sweep take hours on a few workers.
+`ACQ_ARGS` passes options to the two `link-acq` scripts.
 
 The tests are in `dv/tests/<unit>/` for each unit, `dv/tests/top/` for the
 whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
@@ -171,6 +173,9 @@ cover points in `dv/sva/*_cov.sv`.
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed | `make link-sync` |
+| Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
+| Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
+| Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses, measured before the port and ring tests | `make coverage` |
@@ -194,22 +199,38 @@ meet the same budget when joined (`doc/layout.rst`).
 
 ## Known issues
 
-- Acquisition misses far more bursts than the 1 % target: 28.4 % in the
-  default build and 35.3 % in the lean build, over 2,000 K = 1,024 bursts at
-  ideal synchronization plus 0.5 dB (`make link-sync`). Most misses are
-  correct detections that then fail verification at the end of the lead,
-  because eight lead symbols and the phase carried from the preamble are too
-  little at an Es/N0 near 0.8 dB. A two-stage acquisition (the segment
-  correlations combined coherently over a bank of seven frequency
-  hypotheses, a 12-sample hold, verification of 19 lead symbols at full
-  precision, and loops that pull in on the lead) was designed, reviewed and
-  built with its model. On 2,000 paired bursts at the operating point it
-  missed 1.10 % against 24.85 % for the present rules, but it is not in this
-  release. It committed early on the rising edge of a strong preamble that
-  follows another burst, which lost 12 of the 256 bursts of the reduced load
-  case at 14 dB and a burst of `axi_backpressure`. It also grew fol_acq by
-  about 19 %, passed some leads of another pattern, and slipped about 2 % of
-  the detected bursts.
+- Acquisition still misses more bursts than the 1 % target at ideal
+  synchronization plus 0.5 dB: 3.00 % of 1,600 bursts in the default build
+  and 1.75 % of 800 in the lean build, against 25.75 % and 35.38 % for the
+  earlier rules on the same bursts (`make link-acq-paired`). The paired runs
+  are shorter than 2,000 bursts for time. The `make link-sync` rows above
+  were measured on the earlier rules.
+- 2.4 % of the detected bursts in the default build and 2.7 % in the lean
+  build slip, against a target of at most 1e-4. The preamble leaves a
+  frequency error of about 0.002 cycle per symbol RMS at the operating
+  point, and the carrier loop, fed four symbols late by the matched filter,
+  does not pull it in before the data. A frequency estimate from the pilot
+  groups is the next step.
+- In the default build the complement of a lead pattern passes verification
+  at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
+  estimate takes its sign from the last lead symbols. The interface
+  specification gives the lead distance that profiles must keep.
+- Behind a strong K = 1,024 burst that is not received, 6 of 80 bursts at
+  the minimum guard are still lost (`make link-acq-behind`). Most follow a
+  commit in the data of the first burst that passed verification, and the
+  false job blinds the channel over the next burst. Commits in such data
+  also occur at K = 64. The directed test
+  `test_no_early_commit_behind_an_unreceived_burst[no preamble]` has two of
+  them in 24 pairs, one of which loses the next burst in its blind time, and
+  it is a strict expected failure.
+- The detection budget of the redesigned acquisition comes from float
+  studies and formulas, not from a make target. The `make link-acq-paired`
+  figures above were measured before the floor and level rules of review
+  rows F1 and F2, and were not run again with them.
+- Weak inputs are lost whatever their SNR. In a side check that is not a
+  make target (20 K = 64 bursts at Es/N0 0.8 dB, no offset), the model
+  received all 20 at an amplitude of 150 LSB, 8 at 70 LSB and none at
+  48 LSB. The cause was not followed up.
 - Five top-level acquisition tests in `test_acquisition.py` are strict
   expected failures, because the model gives the same outcome. In
   `refused_then_edge` (both builds) a burst at Es/N0 = 20 dB with a lead at
@@ -227,11 +248,6 @@ meet the same budget when joined (`doc/layout.rst`).
   (both builds) such a copy 60 samples ahead is committed before the real
   preamble peaks and refused only after that preamble has passed, so the
   burst is lost.
-- The looser lead-check factor of 6, kept to reject a noise candidate of the
-  reduced load case, drops more real bursts near Es/N0 = 0 dB than the
-  factor of 4 did (review row AL4). After a missed burst, false alarms in its
-  data can also cost the next burst (AL3). The 0 dB acquisition figures in
-  the specification were measured before the present rules and say so.
 - The synchronization loss misses its target by far. Its sweep was stopped
   for time with the bit error rate still well above 1e-4, at 1.9e-3 at
   5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
