@@ -259,10 +259,12 @@ module fol_acq
   square_t level_sq_r;
   square_t floor_sq_r;
   logic [STRONG_DIFF_W-1:0] strong_diff_r;
+  logic floor_in_sight;
   logic [FLOOR_ACC_W-1:0] floor_acc;
-  logic signed [FLOOR_ACC_W+1:0] floor_delta;
-  logic [FLOOR_ACC_W-1:0] floor_new;
-  logic [3:0] floor_shift;
+  logic signed [FLOOR_ACC_W+1:0] slow_delta;
+  logic [FLOOR_ACC_W-1:0] slow_new;
+  logic signed [ACQ_NOISE_W+1:0] floor_delta;
+  logic [ACQ_NOISE_W-1:0] floor_new;
   logic [ACQ_NOISE_W-1:0] noise_new_r;
   logic [ACQ_FLOOR_FRAC_W-1:0] noise_frac_new_r;
   logic [MUL_W-1:0] mul_prod;
@@ -278,17 +280,25 @@ module fol_acq
     end
   end
 
-  // Follow the level with the floor while no candidate is held, and only
-  // very slowly while a burst is in sight (L^2 > 2 F^2)
+  // Follow the level with the floor while no candidate is held. While a
+  // burst is in sight (L^2 > 2 F^2) rise very slowly on the wider
+  // accumulator, since a shift of 15 on four fraction bits rounds to 0. The
+  // normal update keeps its four fraction bits, because the early-commit
+  // margin relies on its rounding down.
+  assign floor_in_sight = floor_warm_r && (level_sq_r > (floor_sq_r << 1));
   assign floor_acc = {noise_in_r, view_cur.noise_frac};
-  assign floor_delta = $signed(
+  assign slow_delta = $signed(
       {2'b00, level_new, {(ACQ_NOISE_FRAC_W + ACQ_FLOOR_FRAC_W) {1'b0}}}
   ) - $signed(
       {2'b00, floor_acc}
   );
-  assign floor_shift = (floor_warm_r && (level_sq_r > (floor_sq_r << 1))) ?
-      4'(ACQ_SLOW_SHIFT) : floor_shift_r;
-  assign floor_new = FLOOR_ACC_W'($signed({2'b00, floor_acc}) + (floor_delta >>> floor_shift));
+  assign slow_new = FLOOR_ACC_W'($signed({2'b00, floor_acc}) + (slow_delta >>> ACQ_SLOW_SHIFT));
+  assign floor_delta = $signed(
+      {2'b00, level_new, {ACQ_NOISE_FRAC_W{1'b0}}}
+  ) - $signed(
+      {2'b00, noise_in_r}
+  );
+  assign floor_new = ACQ_NOISE_W'($signed({2'b00, noise_in_r}) + (floor_delta >>> floor_shift_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -308,8 +318,13 @@ module fol_acq
       end
       if (cyc_r == CYC_STRONG_DIFF) begin
         strong_diff_r <= (level_sq_r > floor_sq_r) ? STRONG_DIFF_W'(level_sq_r - floor_sq_r) : '0;
-        noise_new_r <= floor_run_r ? floor_new[FLOOR_ACC_W-1:ACQ_FLOOR_FRAC_W] : noise_in_r;
-        noise_frac_new_r <= floor_run_r ? floor_new[ACQ_FLOOR_FRAC_W-1:0] : view_cur.noise_frac;
+        if (floor_run_r && floor_in_sight) begin
+          noise_new_r      <= slow_new[FLOOR_ACC_W-1:ACQ_FLOOR_FRAC_W];
+          noise_frac_new_r <= slow_new[ACQ_FLOOR_FRAC_W-1:0];
+        end else begin
+          noise_new_r      <= floor_run_r ? floor_new : noise_in_r;
+          noise_frac_new_r <= view_cur.noise_frac;
+        end
       end
       if (cyc_r == CYC_STRONG_SCALE) begin
         strong_diff_r <= mul_prod[STRONG_DIFF_W-1:0];
