@@ -73,7 +73,7 @@ PROOFS = {
         "unmatched": ["cross_r", "capture", "view_next"],
         "observers": [
             "(* keep *) logic cross_live;",
-            "assign cross_live = (cyc_r > CYC_THRESHOLD) && (cyc_r < CYC_LAST) && cross_r;",
+            "assign cross_live = (cyc_r > CYC_CROSS) && (cyc_r < CYC_LAST) && cross_r;",
         ],
         "seq": 1,
     },

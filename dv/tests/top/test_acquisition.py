@@ -464,15 +464,13 @@ DECOY_VERIFIED = ("fade compensation fits the noise behind the decoy preamble, v
                   "and the burst behind it is lost, in the model too")
 LOST_BEHIND_DECOY = ("the decoy is committed before the real preamble peaks and refused only after that preamble has "
                      "passed, so the burst is lost, in the model too")
-EARLY_ON_TAIL = ("the search over the data of the refused burst commits on its tail, ahead of the next preamble, "
-                 "and is refused after that preamble has passed, so the burst is lost, in the model too")
-FULL_TESTS = ["weak_burst", "guard_range_edges", expected_failure("refused_then_edge", EARLY_ON_TAIL),
+FULL_TESTS = ["weak_burst", "guard_range_edges", "refused_then_edge",
               "weak_behind_strong",
               expected_failure("preamble_like_noise", NOISE_VERIFIED),
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED),
               expected_failure("false_candidate", DECOY_VERIFIED), "false_candidate_near",
               expected_failure("false_commit_ahead", LOST_BEHIND_DECOY), "foreign_lead_refused"]
-LEAN_TESTS = ["weak_burst", "guard_range_edges", expected_failure("refused_then_edge", EARLY_ON_TAIL),
+LEAN_TESTS = ["weak_burst", "guard_range_edges", "refused_then_edge",
               "weak_behind_strong",
               expected_failure("preamble_like_noise", NOISE_VERIFIED),
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED),

@@ -260,9 +260,9 @@ async def interleaved_awgn(dut):
 
 
 def false_alarm_plans(rng, profile):
-    # The cut keeps the preamble and the lead symbols the lead check needs,
-    # and leaves the last eight lead symbols to noise, so verification fails.
-    cut = burst.PREAMBLE_LEN + profile.lead_len - 8
+    # The cut keeps the preamble and the first three lead symbols, and leaves
+    # every verified lead symbol to noise, so verification fails.
+    cut = burst.PREAMBLE_LEN + 3
     return [
         ChannelPlan(9, [Part(profile, lead_in=80, frac=0.6, phase=1.1, freq=0.004, esn0_db=14.0, cut_after=cut),
                         Part(profile, lead_in=110, frac=0.3, phase=-2.0, freq=-0.006, esn0_db=14.0)]),
@@ -300,12 +300,15 @@ class GuardCase(FrontEndCase):
 async def minimum_guard(dut):
     """Bursts that follow a burst or a dropped false alarm after the minimum guard of 8 symbols."""
     profile = profile_with()
-    cut = burst.PREAMBLE_LEN + profile.lead_len - 8
+    # Cut as in false_alarm, with a tail that ends the part a few samples
+    # after verification drops the detection
+    cut = burst.PREAMBLE_LEN + 3
     plans = [
         ChannelPlan(12, [Part(profile, lead_in=80, frac=0.3, phase=0.6, freq=0.007, esn0_db=14.0, tail=0),
                          Part(profile, lead_in=0, frac=0.0, phase=-1.9, freq=-0.011, esn0_db=14.0, tail=0),
                          Part(profile, lead_in=0, frac=0.0, phase=2.7, freq=0.015, esn0_db=14.0)]),
-        ChannelPlan(13, [Part(profile, lead_in=90, frac=0.8, phase=-0.4, freq=-0.005, esn0_db=14.0, cut_after=cut),
+        ChannelPlan(13, [Part(profile, lead_in=90, frac=0.8, phase=-0.4, freq=-0.005, esn0_db=14.0, cut_after=cut,
+                              tail=60),
                          Part(profile, lead_in=0, frac=0.5, phase=1.3, freq=0.012, esn0_db=14.0)]),
     ]
     case = GuardCase(dut, 36, plans, {0: profile})

@@ -81,8 +81,8 @@ class LinkCase(FrontEndCase):
 async def clarke_faded(dut):
     """Clarke-faded bursts at fd·T of 0.003 and 0.01 run through fade compensation and decode as the model does.
 
-    At Es/N0 = 20 dB the burst at fd·T = 0.003 must decode with CRC pass. The one at 0.01 meets a
-    deep fade in this stimulus and fails the CRC in the model too, so it must only match the model.
+    At Es/N0 = 20 dB the burst at fd·T = 0.003 must decode with CRC pass. The one at 0.01 must only
+    match the model, because a deep fade can fail its CRC or its lead verification.
     """
     profile = profile_with()
     plans = [
@@ -91,7 +91,7 @@ async def clarke_faded(dut):
         ChannelPlan(13, [LinkPart(profile, lead_in=80, frac=0.7, phase=-2.1, freq=-0.011, esn0_db=20.0,
                                   doppler=0.01, must_decode=False)]),
     ]
-    case = LinkCase(dut, 41, plans, {0: profile}, require_ok=True)
+    case = LinkCase(dut, 42, plans, {0: profile}, require_ok=True)
     await case.run()
 
 
