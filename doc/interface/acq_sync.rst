@@ -649,12 +649,13 @@ Both units capture their input token on ``i_slot``. The output token is
 formed from that input and the unit's result registers, and it is final
 from the cycle given below until the next ``i_slot``.
 
-fol_acq quantizes the sample in the first cycle and correlates eight
-reference samples per cycle over the next eight cycles, while it counts the
-history energy and forms the two threshold products. It then runs the
-hypothesis bank on four multipliers fed from the W table, one hypothesis pair (h and
-−h share their eight products) per two cycles, squares each Vq as it
-completes and compares the metric with the threshold in cycle 19. At a
+fol_acq quantizes the sample in cycle 0 and correlates eight reference
+samples per cycle in cycles 1 to 8. It forms the segment sums in cycle 9,
+runs the hypothesis bank one pair of hypotheses (h and −h share their
+products) per cycle in cycles 10 to 13, squares each pair a cycle later,
+picks the best hypothesis in cycle 15 and tests the threshold and the floor
+in cycles 16 and 17. One shared multiplier forms the level and floor squares,
+X and the threshold and floor products in the cycles in between. At a
 commit the angle (one CORDIC iteration per cycle), the two 5-bit divisions
 and the phase carry run from the first cycle on the candidate fields read
 from the record. The output token is final from cycle 19.
