@@ -111,8 +111,8 @@ These targets run outside CI:
 
 | Target | What it does | Time |
 |---|---|---|
-| `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | about 15 minutes |
-| `make load-mixed` | the mixed-length case of review finding R14, in two cases | not timed |
+| `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
+| `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
 | `make mutants-all` | the whole mutant campaign (the CI sample and 159 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
@@ -154,9 +154,9 @@ cover points in `dv/sva/*_cov.sv`.
 | Engine cycles per information bit per iteration, worst accepted burst (K = 80, D = 8, P = 1) | at most 12 | 11.84 | `make test` (`dv/tests/siso`) |
 | Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.69 and 11.62 | `make test` (`dv/tests/siso`) |
 | Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.05 and 9.62 | `make test` (`dv/tests/siso`) |
-| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue and no missed detection. Engine busy 48.8 %, 9.58 cycles per bit and iteration, deepest backlog 126 jobs, worst burst end to completion 23.6 ms. Measured before the single-port job queue and working banks and the loader change of fol_siso, and not run again since | `make load` |
+| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue and no missed detection (1 false alarm dropped). Engine busy 49.0 %, 9.62 cycles per bit and iteration, deepest backlog 126 jobs (64 queued, the rest in pending slots), worst burst end to completion 23.65 ms. Measured on the RTL with the single-port job queue and working banks, the per-unit configuration ports and the RAM read-data rule | `make load` |
 | Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL, also with the RAM wrappers mapped to macro models in the default and the lean build | `make test` (`dv/tests/load`) |
-| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop in each of the two cases, measured before the changes named above | `make load-mixed` |
+| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop in each of the two cases (142 of 143 and 140 of 141 bursts decoded bit-exact, 9.63 cycles per bit and iteration, deepest backlog 124, worst latency 23.47 ms), on the same RTL | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 157,888 | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 4,446 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +769.1 ps worst (fol_mf), both builds, on the RTL before the port-budget changes of fol_siso and fol_ilv | `make synth` |
@@ -220,9 +220,6 @@ meet the same budget when joined (`doc/layout.rst`).
   acquisition misses.
 - In Clarke fading at fd·T 0.001 the margin of the default build is small
   (87 against 97 failed bursts of 400).
-- `make load` and `make load-mixed` were measured before the single-port job
-  queue and working banks and the loader change of fol_siso, and were not
-  run again. The reduced load case in `make test` passes on the present RTL.
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
   below 95 % of lines (no tests or waivers were added while their redesign
