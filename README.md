@@ -272,6 +272,9 @@ meet the same budget when joined (`doc/layout.rst`).
   the groups is a recorded deviation (architecture document, section
   Deviations). The recommended settings were found for the default profile
   (D = 32, P = 4) only.
+- `make load` and `make load-mixed` were run on the RTL before the two-stage
+  acquisition and not again on it. The reduced load case in `make test`
+  passes on the present RTL.
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
   below 95 % of lines (no tests or waivers were added while their redesign
