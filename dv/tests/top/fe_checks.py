@@ -118,7 +118,9 @@ def soundness(plan, log):
     for index, part in enumerate(plan.parts):
         hits = sum(1 for owner in owners if owner is part)
         if part.false_alarm:
-            inside = [n for n in plan.run.false_alarms if part.start <= n < part.end]
+            # Count a refusal up to the next part, because verification can end after the cut
+            stop = plan.parts[index + 1].start if index + 1 < len(plan.parts) else len(plan.re)
+            inside = [n for n in plan.run.false_alarms if part.start <= n < stop]
             if hits or not inside:
                 problems.append(f"ch {plan.ch}: part {index} should be a false alarm, but the model spills "
                                 f"{hits} bursts and rejects {len(inside)} detections in it")

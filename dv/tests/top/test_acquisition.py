@@ -464,8 +464,10 @@ DECOY_VERIFIED = ("fade compensation fits the noise behind the decoy preamble, v
                   "and the burst behind it is lost, in the model too")
 LOST_BEHIND_DECOY = ("the decoy is committed before the real preamble peaks and refused only after that preamble has "
                      "passed, so the burst is lost, in the model too")
+WEAK_CRC_FAIL = ("the weak burst is detected and spilled as in the model, but the model decodes it with CRC_FAIL "
+                 "too, so the required OK completion is missing")
 FULL_TESTS = ["weak_burst", "guard_range_edges", "refused_then_edge",
-              "weak_behind_strong",
+              expected_failure("weak_behind_strong", WEAK_CRC_FAIL),
               expected_failure("preamble_like_noise", NOISE_VERIFIED),
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED),
               expected_failure("false_candidate", DECOY_VERIFIED), "false_candidate_near",

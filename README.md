@@ -232,8 +232,12 @@ meet the same budget when joined (`doc/layout.rst`).
   make target (20 K = 64 bursts at Es/N0 0.8 dB, no offset), the model
   received all 20 at an amplitude of 150 LSB, 8 at 70 LSB and none at
   48 LSB. The cause was not followed up.
-- Four top-level acquisition tests in `test_acquisition.py` are strict
-  expected failures, because the model gives the same outcome.
+- Five top-level acquisition tests in `test_acquisition.py` are strict
+  expected failures, because the model gives the same outcome. In
+  `weak_behind_strong` (default build only) the weak burst one minimum guard
+  behind a burst 19.2 dB stronger is detected and spilled exactly as in the
+  model, but the model decodes it with CRC_FAIL, so the completion that the
+  test requires to be OK is missing.
   `preamble_like_noise` and `preamble_like_noise_second` (both builds) send
   18 preambles that have no lead, and verification passes the noise behind
   one of them, which makes a job that fails its CRC. Over seeds 40 to 63 of
