@@ -674,10 +674,22 @@ module fol_jobq
     end
   end
 
+  // Pulse the result events one cycle after the load. They come from the
+  // loaded result, because the status select is too deep for the port budget.
+  logic res_new_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_new_r <= 1'b0;
+    end else begin
+      res_new_r <= res_load;
+    end
+  end
+
   assign o_res_valid = res_valid_r;
   assign o_res = res_r;
-  assign o_evt_job_aborted = res_load && (res_nxt.status == STATUS_ABORTED);
-  assign o_evt_fetch_err = res_load && (res_nxt.status == STATUS_FETCH_ERROR);
+  assign o_evt_job_aborted = res_new_r && (res_r.status == STATUS_ABORTED);
+  assign o_evt_fetch_err = res_new_r && (res_r.status == STATUS_FETCH_ERROR);
   assign o_idle = fetch_idle;
 
 `ifndef SYNTHESIS
