@@ -117,6 +117,17 @@ The minimum delays make hold compose in the same way. Every output must hold
 its value for 62.5 ps after the clock edge, and every input is checked
 against a change 62.5 ps after the edge.
 
+The port delays are counted from the clock edge at ``i_clk``, and the routed
+design is timed with its propagated clock tree. A unit's own tree, about 250
+to 350 ps in these units, is therefore spent out of the 937.5 ps of every
+register-to-output path, while an input-to-register path gains it. An output
+behind more than about 500 ps of logic after its register can pass with
+ideal clocks after floorplanning and then fail once the clock tree is built.
+The same tree turns short input-to-register paths into hold violations. In
+``fol_ilv`` and ``fol_siso`` about 1,300 endpoints each were below the
+62.5 ps minimum input delay after clock tree synthesis, and the flow inserted
+about 1,400 hold buffers in each to fix them.
+
 The input-to-output maximum delay is the one timing exception. Some outputs
 depend on an input through logic alone (``o_res_ready`` of ``fol_out`` on
 ``i_quiesce`` and the ring size in ``i_cfg``). Such a path sits between the
@@ -128,9 +139,11 @@ units still leaves 15 % for the wires.
 RTL changes for the port budget
 -------------------------------
 
-Two units had paths that fit the period in ``make synth`` but not the port
-budget. Both were pipelined in the RTL. The slacks below are from the timing
-report after floorplanning, with ideal clocks and no wires.
+Three units had paths that fit the period in ``make synth`` but not the port
+budget, and they were pipelined in the RTL. The slacks of ``fol_siso`` and
+``fol_ilv`` are from the timing report after floorplanning, with ideal
+clocks and no wires. The slack of ``fol_jobq`` is from global routing, with
+the clock tree.
 
 .. list-table::
    :header-rows: 1
@@ -154,11 +167,21 @@ report after floorplanning, with ideal clocks and no wires.
        addressed from the read counter ``rd_idx_r`` instead of
        ``i_apri_rd_idx``. Assertions check that the two are equal on every
        read and that no read meets its own registered write.
+   * - fol_jobq
+     - ``ord_rd_ptr_r`` to ``o_evt_fetch_err`` and ``o_evt_job_aborted``,
+       through the result status select
+     - −95.5
+     - The two events are decoded from the result register ``res_r`` in the
+       cycle after the result is loaded (``res_new_r``), so they pulse one
+       cycle later than before.
 
 After the ``fol_siso`` change, ``make test`` (``dv/tests/siso``) passes and
 the worst accepted burst (K = 80, D = 8, P = 1) takes 11.84 cycles per
 information bit per iteration, against the budget of 12. The
-``dv/tests/ilv`` tests pass after the ``fol_ilv`` change. Of the
+``dv/tests/ilv`` tests pass after the ``fol_ilv`` change. After the
+``fol_jobq`` change, ``dv/tests/jobq``, ``dv/tests/top/test_axi_errors.py``
+and ``dv/tests/top/test_resets.py`` pass (17 tests), which include the
+counters and interrupt bits of both events. Of the
 ``fol_ilv`` slack, about 1 ns came from one gate driving 60 mask pins, which
 placement buffers. The logic alone took about 1,060 ps from the input, where
 an input may spend about 890 ps before the macro setup time.
@@ -166,48 +189,70 @@ an input may spend about 890 ps before the macro setup time.
 Results
 -------
 
-Only ``fol_out``, the smallest unit with AXI ports, which served to bring up
-the flow, has been laid out to the end. Runs of ``fol_siso`` and
-``fol_ilv`` with the RTL changes above were started but did not finish in
-the time they had, and ``fol_jobq``, ``fol_spill`` and ``fol_regs`` have no
-finished layout either. The figures below were measured by the check of ``make pnr``. The run time was
-taken on a machine shared with other jobs at a load of about 30 on 8 cores,
-so it is several times what an idle machine needs.
+``fol_out`` and ``fol_ilv`` are laid out and pass ``make pnr`` and
+``make pnr-gate``. ``fol_siso`` misses the output budget on two paths and
+needs the RTL change described below. ``fol_jobq``, ``fol_spill`` and
+``fol_regs`` have no finished layout. The front-end units (``fol_ingress``,
+``fol_acq``, ``fol_sync``, ``fol_fade`` and ``fol_mf``) are not laid out,
+because they are being redesigned.
+
+The figures below were measured by the check of ``make pnr``. The run times
+were taken with two threads (``PNR_CORES=2``) on a machine shared with other
+jobs at a load of 12 to 30 on 8 cores, so they are several times what an idle
+machine needs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 35 35
 
    * - Figure
      - fol_out
+     - fol_ilv
    * - Setup slack, WC
      - 56.4 ps, ``o_comp_head[1]`` register to ``o_res_ready``
+     - 3.4 ps, ``i_job[14]`` to ``g_r[1]``
    * - Setup slack, BC
      - 439.7 ps, ``i_cfg[2128]`` to ``o_res_ready``
+     - 362.3 ps, ``u_ext_ram`` macro read data to ``o_apri_rd_data[4]``
    * - Hold slack, WC
      - 19.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
+     - 56.5 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
    * - Hold slack, BC
      - 24.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
+     - 3.6 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
    * - Die size, core utilization
      - 102.80 × 102.80 µm, 4.8 %
+     - 111.08 × 111.08 µm, 41.3 %
    * - Standard cells
      - 3,759 cells, 482.7 µm²
+     - 29,982 cells, 3,983.8 µm²
    * - Macros
      - none
+     - 9 × ``fakeregfile_32x46``, 919.3 µm²
    * - Power, WC and BC
      - 0.520 mW and 0.826 mW
+     - 20.458 mW and 22.648 mW
    * - Router DRC violations, unrouted nets
+     - 0 and 0
      - 0 and 0
    * - Run time, peak memory
      - 124.9 min, 5.2 GB
+     - 198.8 min, 9.0 GB
    * - ``make pnr-gate`` on the routed netlist
      - 11 one-bit outputs known in every cycle after reset, pass
+     - 6 one-bit outputs known in every cycle after reset, pass
 
-That run predates the per-unit configuration ports. Its die was set by the
-3,957 pins of the whole register set, not by its cells, and it has 418 pins
-now (see the synthesis document, section Configuration ports). Its
-tightest path is ``o_res_ready``, which depends on the ring state and
-on ``i_quiesce`` and the ring size in ``i_cfg`` through logic alone.
+The ``fol_out`` run predates the per-unit configuration ports. Its die was
+set by the 3,957 pins of the whole register set, not by its cells, on a 4 %
+core, and it has 418 pins now (see the synthesis document, section
+Configuration ports). Its tightest path is ``o_res_ready``, which depends on
+the ring state and on ``i_quiesce`` and the ring size in ``i_cfg`` through
+logic alone.
+
+The tightest ``fol_ilv`` path is the backward generator step, from the job
+input through the modular add into ``g_r``. The macro read path to
+``o_apri_rd_data`` was the worst after clock tree synthesis (−3.5 ps) and
+was repaired during global routing.
 
 Every figure of ``check.log`` is taken as follows.
 
@@ -234,39 +279,44 @@ Every figure of ``check.log`` is taken as follows.
    * - Run time
      - the sum of the flow step times and their peak memory
 
-The synthesis and floorplan steps of the two started units give these
-figures. The slack is from the floorplan timing report, with ideal clocks, no
-wires and the synthesized buffer chains, so it is no sign-off figure.
+fol_siso
+~~~~~~~~
+
+The ``fol_siso`` run was stopped in global routing, once the timing after
+clock tree synthesis showed that two outputs cannot meet the budget without
+an RTL change. The figures below are from that point, with placement
+parasitics and the propagated clock.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 18 18 14 20
+   :widths: 40 60
 
-   * - Unit
-     - Cells
-     - Cell area (µm²)
-     - Macros
-     - Core (µm²)
-     - Setup slack after floorplan, WC (ps)
-   * - fol_siso
-     - 36,339
-     - 4,496.7
-     - 8 × fakeregfile_32x46, 817.2 µm²
-     - 13,198.5
-     - −2.7, a buffer chain on ``u_ctrl.o_cfg[56]`` to ``o_apri_rd_en``
-   * - fol_ilv
-     - 26,869
-     - 3,424.8
-     - 10 × fakeregfile_32x46, 1,021.4 µm²
-     - 11,093.8
-     - 92.3, ``i_ext_wr_idx[6]`` to ``pi_w_r[5]``
+   * - Figure
+     - fol_siso, after clock tree synthesis
+   * - Setup slack, WC
+     - −180.7 ps, ``u_ctrl.fwd_iss_r[0]`` to ``o_apri_rd_en``
+   * - Setup slack of the next output, WC
+     - −170.7 ps, ``o_llr_rd_en`` on the same logic
+   * - Setup slack of every other endpoint, WC
+     - 239.2 ps or more
+   * - Hold slack, BC
+     - 2.1 ps
+   * - Cells after synthesis, core area
+     - 36,611 cells, 13,495 µm² at 40 %
+   * - Macros
+     - 8 × ``fakeregfile_32x46``, 817.2 µm²
 
-The ``fol_siso`` path is 175 ps of logic behind a chain of 18 buffers that
-synthesis put on a net of about 180 loads. Placement rebuilds that net as a
-tree. The ``fol_ilv`` path runs from the write index through the snapshot
-select into the backward generator step. After placement, still with ideal
-clocks, it has 27.0 ps, so it is the path to watch through clock tree and
-routing.
+Both outputs are ``ld_issue``, the loader's free test (``fwd_iss_r + 1 >=
+ld_win_r`` and its warm and backward forms) combined with ``ld_active_r``
+and ``ld_store``. The path has about 650 ps of logic behind a clock tree of
+354 ps, and it had 5.2 ps with ideal clocks after floorplanning. To fix it,
+the free test must be computed one cycle ahead and held in a register
+(``ld_free_r``), from the counts that ``fwd_iss_r``, ``warm_iss_r`` and
+``bwd_iss_r`` take in the next cycle (``fwd_iss_now`` and the others, or
+zero at ``i_half_start``), the next ``ld_win_r`` and the next
+``cfg_r.outer``. The loader then issues exactly as now, and the read enables
+leave the unit behind ``ld_active_r``, ``ld_free_r`` and the ``ld_store``
+compare. This change has not been made.
 
 What the layout does not cover
 ------------------------------
@@ -274,10 +324,12 @@ What the layout does not cover
 - The top level is not assembled from the unit layouts, so the clock skew
   between units and the wires between them are not timed. The port budget
   leaves them 40 % of the period (15 % across a unit's input-to-output path).
-- No unit has been laid out with its own configuration port and the common
-  40 % core utilization. The ``fol_out`` result above is from the earlier
-  port, which carried the whole register set (3,957 pins), on a 4 % core.
+- ``fol_out`` has not been laid out again with its own configuration port
+  and the common 40 % core. Its result above is from the earlier port, which
+  carried the whole register set (3,957 pins), on a 4 % core.
+- ``fol_siso``, ``fol_jobq``, ``fol_spill`` and ``fol_regs`` have no passing
+  layout, and the front-end units are not laid out.
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
   one-bit output in the eight cycles after reset. Multi-bit outputs are
-  listed but not judged. It has been run on ``fol_out`` only.
+  listed but not judged. It has been run on ``fol_out`` and ``fol_ilv``.
