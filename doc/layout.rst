@@ -68,6 +68,12 @@ differences:
    * - ``MACRO_PLACE_HALO``
      - 2 µm by 2 µm
      - room for the macro power straps and pin access
+   * - ``PDN_TCL``
+     - ``syn/pnr_pdn.tcl``
+     - the platform grid with a second set of M5 straps, so the straps
+       are 2.7 µm apart. At the platform pitch of 5.4 µm a
+       ``fakeram_64x20`` (5.32 µm wide) in ``fol_jobq`` fell between two
+       straps and had no VDD, which the final report rejects.
 
 Port budget
 -----------

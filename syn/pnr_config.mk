@@ -34,6 +34,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Power grid, with straps over every macro
+export PDN_TCL = $(FOL_SRC)/syn/pnr_pdn.tcl
+
 # Macro handling and adder mapping
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
