@@ -146,10 +146,11 @@ RTL changes for the port budget
 -------------------------------
 
 Three units had paths that fit the period in ``make synth`` but not the port
-budget, and they were pipelined in the RTL. The slacks of ``fol_siso`` and
-``fol_ilv`` are from the timing report after floorplanning, with ideal
-clocks and no wires. The slack of ``fol_jobq`` is from global routing, with
-the clock tree.
+budget, and they were pipelined in the RTL. The first ``fol_siso`` slack and
+the ``fol_ilv`` slack are from the timing report after floorplanning, with
+ideal clocks and no wires. The second ``fol_siso`` slack is from clock tree
+synthesis, with placement parasitics and the propagated clock, and the slack
+of ``fol_jobq`` is from global routing, with the clock tree.
 
 .. list-table::
    :header-rows: 1
@@ -165,6 +166,16 @@ the clock tree.
      - The loader compares the window counts of the last cycle
        (``*_iss_r``), so its read enables come from registers. A buffer half
        is refilled at most one cycle later than before.
+   * - fol_siso
+     - ``u_ctrl.fwd_iss_r[0]`` to ``o_apri_rd_en`` (and ``o_llr_rd_en``)
+       through the loader's free test
+     - −180.7
+     - The free test and the store test of the next step are computed one
+       cycle ahead and held in ``ld_free_r`` and ``ld_store_r``, and the LLR
+       read is gated by ``ld_inner_r``, a copy of the half type. Each read
+       enable is one AND gate of three registers. The loader issues in the
+       same cycles as before, and assertions check each register against the
+       test it replaces.
    * - fol_ilv
      - ``i_ext_wr_idx`` to the write mask of ``u_ext_ram``, through the
        snapshot select and the line mapping of the packed store
@@ -181,9 +192,12 @@ the clock tree.
        cycle after the result is loaded (``res_new_r``), so they pulse one
        cycle later than before.
 
-After the ``fol_siso`` change, ``make test`` (``dv/tests/siso``) passes and
-the worst accepted burst (K = 80, D = 8, P = 1) takes 11.84 cycles per
-information bit per iteration, against the budget of 12. The
+After the first ``fol_siso`` change, ``make test`` (``dv/tests/siso``)
+passes and the worst accepted burst (K = 80, D = 8, P = 1) takes 11.84
+cycles per information bit per iteration, against the budget of 12. After
+the second, ``dv/tests/siso`` and ``dv/tests/top/test_top.py`` pass bit-exact
+and every cycle figure is unchanged, because the loader's schedule is the
+same. The
 ``dv/tests/ilv`` tests pass after the ``fol_ilv`` change. After the
 ``fol_jobq`` change, ``dv/tests/jobq``, ``dv/tests/top/test_axi_errors.py``
 and ``dv/tests/top/test_resets.py`` pass (17 tests), which include the
@@ -196,8 +210,9 @@ Results
 -------
 
 ``fol_out`` and ``fol_ilv`` are laid out and pass ``make pnr`` and
-``make pnr-gate``. ``fol_siso`` misses the output budget on two paths and
-needs the RTL change described below. ``fol_jobq``, ``fol_spill`` and
+``make pnr-gate``. ``fol_siso`` missed the output budget on two paths. The
+RTL change described below is made and has not been laid out yet.
+``fol_jobq``, ``fol_spill`` and
 ``fol_regs`` have no finished layout. The front-end units (``fol_ingress``,
 ``fol_acq``, ``fol_sync``, ``fol_fade`` and ``fol_mf``) are not laid out,
 because they are being redesigned.
@@ -315,14 +330,58 @@ parasitics and the propagated clock.
 Both outputs are ``ld_issue``, the loader's free test (``fwd_iss_r + 1 >=
 ld_win_r`` and its warm and backward forms) combined with ``ld_active_r``
 and ``ld_store``. The path has about 650 ps of logic behind a clock tree of
-354 ps, and it had 5.2 ps with ideal clocks after floorplanning. To fix it,
-the free test must be computed one cycle ahead and held in a register
-(``ld_free_r``), from the counts that ``fwd_iss_r``, ``warm_iss_r`` and
-``bwd_iss_r`` take in the next cycle (``fwd_iss_now`` and the others, or
-zero at ``i_half_start``), the next ``ld_win_r`` and the next
-``cfg_r.outer``. The loader then issues exactly as now, and the read enables
-leave the unit behind ``ld_active_r``, ``ld_free_r`` and the ``ld_store``
-compare. This change has not been made.
+354 ps, and it had 5.2 ps with ideal clocks after floorplanning.
+
+The RTL now computes the free test one cycle ahead and holds it in
+``ld_free_r``. It is taken from the counts that ``fwd_iss_r``,
+``warm_iss_r`` and ``bwd_iss_r`` take in the next cycle (``fwd_iss_now`` and
+the others), the next ``ld_win_r`` and ``cfg_r.outer``. At ``i_half_start``
+the register is set, because window 0 is always free. The store compare is
+registered in the same way (``ld_store_r``), and ``o_llr_rd_en`` is gated by
+its own copy of the half type (``ld_inner_r``), because ``cfg_r.outer``
+drives a buffer tree across the unit that put five cells in front of that
+output. Both read enables are now one ``AND3`` gate behind registers, and
+the loader issues in the same cycles as before. This RTL has not been laid
+out yet.
+
+The table below compares the netlists of ``make synth-unit UNIT=fol_siso``
+before and after the change. The port-budget rows come from an OpenROAD
+timing report run by hand on each netlist with the constraints of
+``syn/pnr_constraint.sdc``, with ideal clocks and no wires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Path to ``o_apri_rd_en``
+     - ``u_ctrl.warm_iss_r[3]`` and 12 gates
+     - ``u_ctrl.ld_active_r`` and one ``AND3x1``
+   * - Arrival at ``o_apri_rd_en``, WC
+     - 644.9 ps
+     - 148.2 ps
+   * - Arrival at ``o_llr_rd_en``, WC
+     - 602.9 ps
+     - 148.9 ps
+   * - Worst slack at the port budget, WC
+     - 292.6 ps, ``o_apri_rd_en``
+     - 454.0 ps, ``i_half_outer`` to ``cfg_r``, an input path whose RTL
+       is unchanged
+   * - Worst setup slack of ``make synth-unit``
+     - 1,161.8 ps
+     - 1,126.0 ps
+   * - Standard cells, flops, cell area
+     - 37,183, 3,254, 4,624.7 µm²
+     - 37,802, 3,257, 4,687.8 µm²
+
+The loader (``u_ctrl``) grows by 123 cells and 13.5 µm². The rest of the
+difference in cells lies in ``u_dp``, whose RTL is unchanged, and is within
+the spread between runs of the flow. The early tests are register to
+register and reach ``ld_free_r`` 958.2 ps after the clock edge. With a clock
+tree of about 350 ps, both read enables should keep about 440 ps of the
+budget for their wires.
 
 What the layout does not cover
 ------------------------------

@@ -521,7 +521,10 @@ both builds. fol_regs is unchanged, and the lean run of fol_siso was not
 repeated, so their after columns repeat the before runs. The RTL of
 fol_siso is unchanged too, but its two default runs differ by 615 cells
 (70 µm²), all in ``u_dp.u_out``. That is the spread between runs of the
-flow, so smaller differences in this table are not significant.
+flow, so smaller differences in this table are not significant. The fol_siso
+rows predate the loader change for the port budget, which adds 123 cells to
+``u_ctrl`` (see the layout document, section RTL changes for the port
+budget).
 
 .. list-table::
    :header-rows: 1

@@ -682,7 +682,8 @@ is then moved to ``dv/mutants/removed.tsv`` with the reason. Later draws only
 add rows and never reuse an id. After an edit moves lines,
 ``dv/mutants/mutants.py relocate`` follows each row to the line of its unit
 that still holds its old text, and ``relocate --remove`` moves the rows whose
-line is gone.
+line is gone. M80 and M122 have left the table in this way. M122 went when
+the fol_siso loader took its free test from a register for the port budget.
 
 Running them
 ~~~~~~~~~~~~

@@ -80,10 +80,20 @@ module fol_siso_ctrl
   logic        [    SYM_W-1:0]                ld_sym_r;
   logic        [  CODED_W-1:0]                ld_idx_r;
   logic        [    SEG_W-1:0]                ld_seg_r;
-  logic                                       ld_free;
+  logic                                       ld_free_r;
+  logic                                       ld_store_r;
+  logic                                       ld_inner_r;
+  logic                                       ld_active_nxt;
+  logic        [WIN_IDX_W-1:0]                ld_win_nxt;
+  logic        [   STEP_W-1:0]                ld_step_nxt;
+  logic                                       ld_beat_nxt;
+  logic        [    SYM_W-1:0]                ld_sym_nxt;
+  logic        [  CODED_W-1:0]                ld_idx_nxt;
+  logic        [    SEG_W-1:0]                ld_seg_nxt;
+  logic                                       ld_free_nxt;
+  logic                                       ld_store_nxt;
   logic                                       ld_issue;
   logic                                       ld_pilot;
-  logic                                       ld_store;
   logic                                       lq_store_r;
   logic                                       ld_win_end;
   logic                                       lq_write_r;
@@ -134,6 +144,7 @@ module fol_siso_ctrl
   logic                                       warm_iss_inc;
   logic                                       bwd_iss_inc;
   logic        [    CODED_W:0]                steps;
+  logic        [  CODED_W-1:0]                coded_start;
 
   // ---------------------------------------------------------------------------
   // Half state and job fields
@@ -141,6 +152,7 @@ module fol_siso_ctrl
 
   assign steps = i_half_outer ? (CODED_W + 1)'(i_job.k) + (CODED_W + 1)'(CRC_BITS + TAIL_BITS) :
       (CODED_W + 1)'(i_job.num_syms);
+  assign coded_start = {i_job.k + K_W'(CRC_BITS + TAIL_BITS), 1'b0};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,7 +175,7 @@ module fol_siso_ctrl
       seg_len_r         <= SEG_W'(i_job.d) + SEG_W'(i_job.p);
       data_len_r        <= SEG_W'(i_job.d);
       pilot_pat_r       <= i_job.pilot_pat;
-      cfg_r.coded       <= {i_job.k + K_W'(CRC_BITS + TAIL_BITS), 1'b0};
+      cfg_r.coded       <= coded_start;
     end else if (state_r == HALF_RUN && bwd_done_r == cfg_r.last_win + 1'b1) begin
       state_r <= HALF_DONE;
     end else if (state_r == HALF_DONE) begin
@@ -179,27 +191,73 @@ module fol_siso_ctrl
   // Input loader
   // ---------------------------------------------------------------------------
 
-  // A buffer half is free once every reader of the window two back is done.
-  // The loader compares the counts as of the last cycle, not this cycle's
-  // lane issue, so its read enables leave the unit within the port budget.
-  // A half can therefore be refilled one cycle later than it frees.
-  always_comb begin
-    if (cfg_r.outer) begin
-      ld_free = (ld_win_r < 2) || (bwd_iss_r + 1'b1 >= ld_win_r);
-    end else begin
-      ld_free = ((ld_win_r < 2) || (fwd_iss_r + 1'b1 >= ld_win_r)) &&
-          ((ld_win_r < 3) || (warm_iss_r + WIN_IDX_W'(2) >= ld_win_r));
+  // A buffer half is free once every reader of the window two back is done
+  function automatic logic win_free(
+      input logic outer, input logic [WIN_IDX_W-1:0] win, input logic [WIN_IDX_W-1:0] fwd_iss,
+      input logic [WIN_IDX_W-1:0] warm_iss, input logic [WIN_IDX_W-1:0] bwd_iss);
+    if (outer) begin
+      return (win < 2) || (bwd_iss + 1'b1 >= win);
     end
-  end
-
-  assign ld_issue = ld_active_r && ld_free;
-  assign ld_pilot = !cfg_r.outer && (ld_seg_r >= data_len_r);
+    return ((win < 2) || (fwd_iss + 1'b1 >= win)) &&
+        ((win < 3) || (warm_iss + WIN_IDX_W'(2) >= win));
+  endfunction
 
   // A data step past N (only an inconsistent header has one) has no store
   // position, so it is neither read nor written
-  assign ld_store = !ld_pilot && (ld_idx_r < cfg_r.coded);
+  function automatic logic step_store(input logic pilot, input logic [CODED_W-1:0] idx,
+                                      input logic [CODED_W-1:0] coded);
+    return !pilot && (idx < coded);
+  endfunction
+
+  assign ld_issue = ld_active_r && ld_free_r;
+  assign ld_pilot = !cfg_r.outer && (ld_seg_r >= data_len_r);
   assign ld_win_end = (ld_step_r == ((ld_win_r == cfg_r.last_win) ? cfg_r.last_step :
                                      STEP_W'(WIN - 1)));
+
+  // Advance the loader
+  always_comb begin
+    ld_active_nxt = ld_active_r;
+    ld_win_nxt    = ld_win_r;
+    ld_step_nxt   = ld_step_r;
+    ld_beat_nxt   = ld_beat_r;
+    ld_sym_nxt    = ld_sym_r;
+    ld_idx_nxt    = ld_idx_r;
+    ld_seg_nxt    = ld_seg_r;
+    if (ld_issue) begin
+      if (cfg_r.outer) begin
+        ld_idx_nxt  = ld_idx_r + 1'b1;
+        ld_beat_nxt = !ld_beat_r;
+      end else begin
+        ld_sym_nxt = ld_sym_r + 1'b1;
+        if (!ld_pilot) begin
+          ld_idx_nxt = ld_idx_r + 1'b1;
+        end
+        ld_seg_nxt = (ld_seg_r == seg_len_r - 1'b1) ? '0 : ld_seg_r + 1'b1;
+      end
+
+      // Advance the step after its last read
+      if (!cfg_r.outer || ld_beat_r) begin
+        if (ld_win_end) begin
+          ld_step_nxt = '0;
+          ld_win_nxt  = ld_win_r + 1'b1;
+          if (ld_win_r == cfg_r.last_win) begin
+            ld_active_nxt = 1'b0;
+          end
+        end else begin
+          ld_step_nxt = ld_step_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Take the free and store tests one cycle ahead, from the window counts as
+  // they will be registered, so the read enables leave the unit one gate
+  // behind registers. A half is refilled one cycle after it frees, because
+  // the test sees the counts of the last cycle. Window 0 is always free.
+  assign ld_free_nxt = win_free(cfg_r.outer, ld_win_nxt, fwd_iss_now, warm_iss_now, bwd_iss_now);
+  assign ld_store_nxt = step_store(
+      !cfg_r.outer && (ld_seg_nxt >= data_len_r), ld_idx_nxt, cfg_r.coded
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,6 +268,9 @@ module fol_siso_ctrl
       ld_sym_r    <= '0;
       ld_idx_r    <= '0;
       ld_seg_r    <= '0;
+      ld_free_r   <= 1'b1;
+      ld_store_r  <= 1'b0;
+      ld_inner_r  <= 1'b1;
     end else if (i_half_start) begin
       ld_active_r <= 1'b1;
       ld_win_r    <= '0;
@@ -218,36 +279,27 @@ module fol_siso_ctrl
       ld_sym_r    <= '0;
       ld_idx_r    <= '0;
       ld_seg_r    <= '0;
-    end else if (ld_issue) begin
-      if (cfg_r.outer) begin
-        ld_idx_r  <= ld_idx_r + 1'b1;
-        ld_beat_r <= !ld_beat_r;
-      end else begin
-        ld_sym_r <= ld_sym_r + 1'b1;
-        if (!ld_pilot) begin
-          ld_idx_r <= ld_idx_r + 1'b1;
-        end
-        ld_seg_r <= (ld_seg_r == seg_len_r - 1'b1) ? '0 : ld_seg_r + 1'b1;
-      end
-
-      // Advance the step after its last read
-      if (!cfg_r.outer || ld_beat_r) begin
-        if (ld_win_end) begin
-          ld_step_r <= '0;
-          ld_win_r  <= ld_win_r + 1'b1;
-          if (ld_win_r == cfg_r.last_win) begin
-            ld_active_r <= 1'b0;
-          end
-        end else begin
-          ld_step_r <= ld_step_r + 1'b1;
-        end
-      end
+      ld_free_r   <= 1'b1;
+      ld_store_r  <= step_store(!i_half_outer && (i_job.d == '0), '0, coded_start);
+      ld_inner_r  <= !i_half_outer;
+    end else begin
+      ld_active_r <= ld_active_nxt;
+      ld_win_r    <= ld_win_nxt;
+      ld_step_r   <= ld_step_nxt;
+      ld_beat_r   <= ld_beat_nxt;
+      ld_sym_r    <= ld_sym_nxt;
+      ld_idx_r    <= ld_idx_nxt;
+      ld_seg_r    <= ld_seg_nxt;
+      ld_free_r   <= ld_free_nxt;
+      ld_store_r  <= ld_store_nxt;
     end
   end
 
-  assign o_llr_rd_en   = ld_issue && !cfg_r.outer;
+  // Gate the LLR reads with a copy of the half type, because cfg_r.outer
+  // fans out across the unit and its buffer tree would lengthen the path
+  assign o_llr_rd_en   = ld_issue && ld_inner_r;
   assign o_llr_rd_addr = ld_sym_r;
-  assign o_apri_rd_en  = ld_issue && ld_store;
+  assign o_apri_rd_en  = ld_issue && ld_store_r;
   assign o_apri_rd_idx = ld_idx_r;
 
   // Assemble the entry when its last read returns
@@ -266,7 +318,7 @@ module fol_siso_ctrl
       lq_write_r   <= ld_issue && (!cfg_r.outer || ld_beat_r);
       lq_hold_r    <= ld_issue && cfg_r.outer && !ld_beat_r;
       lq_pilot_r   <= ld_pilot;
-      lq_store_r   <= ld_store;
+      lq_store_r   <= ld_store_r;
       lq_sign_r    <= pilot_pat_r[4'(ld_seg_r-data_len_r)];
       lq_half_r    <= ld_win_r[0];
       lq_row_r     <= ld_step_r;
@@ -610,6 +662,26 @@ module fol_siso_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_apri_rd_en && !i_half_start) |-> (o_apri_rd_idx == apri_next_r))
   else $error("fol_siso_ctrl: a priori read %0d out of order", o_apri_rd_idx);
+
+  // Check the early free and store tests against the tests on this cycle's
+  // registers
+  logic free_now;
+  logic store_now;
+
+  assign free_now  = win_free(cfg_r.outer, ld_win_r, fwd_iss_r, warm_iss_r, bwd_iss_r);
+  assign store_now = step_store(ld_pilot, ld_idx_r, cfg_r.coded);
+
+  a_ld_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ld_free_r == free_now)
+  else $error("fol_siso_ctrl: early free test differs at window %0d", ld_win_r);
+
+  a_ld_inner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ld_inner_r == !cfg_r.outer)
+  else $error("fol_siso_ctrl: copy of the half type differs");
+
+  a_ld_store :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ld_store_r == store_now)
+  else $error("fol_siso_ctrl: early store test differs at index %0d", ld_idx_r);
 
   // No half starts while one runs
   a_start_idle :
