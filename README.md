@@ -178,10 +178,9 @@ cover points in `dv/sva/*_cov.sv`.
 | Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
-| Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses, measured before the port and ring tests | `make coverage` |
-| Same, port bits left by the port and ring tests | every bit | 8 bits in each build, which no allowed transfer drives, listed as known misses | coverage data of `test_ports.py`, `test_rings.py` and `test_reprofile.py` |
-| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build, measured before the ring and reprofile tests, which hit the other two | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit outside the front end passes in both builds. The front-end units miss: fol_acq 80.8 % of lines, fol_sync 93.9 %, fol_mf 85.9 % of lines in both builds, fol_fade 79.7 % of lines and 90.8 % of branches in the default build and 94.4 % of lines in the lean build, where most of it is not built. The block reaches 94.2 % of lines and 98.5 % of branches in the default build and 95.0 % and 98.8 % in the lean build, with 27 waivers | `make coverage` |
+| Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
+| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
 | CI sample of 30 mutants | every survivor explained | 21 killed, 8 proved equivalent, 1 waived | `make mutants` |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
@@ -281,19 +280,15 @@ meet the same budget when joined (`doc/layout.rst`).
   passes on the present RTL.
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
-  below 95 % of lines (no tests or waivers were added while their redesign
-  was under way). Eight port bits in each build never toggle, because no
+  below 95 % of lines, and fol_fade of branches, because no tests
+  or waivers have been added for their points since the two-stage
+  acquisition. Seven port bits in each build never toggle, because no
   transfer of the interface section drives them (`m_axi_araddr[0]`, `[1]`
-  and `[3]`, `m_axi_arlen[1]` and `[7]`, `m_axi_awlen[5]` and `[7]`,
-  `m_axi_wstrb[0]`). They are listed, not waived. The other port bits and
-  cover points that were listed are hit by `test_ports.py`, `test_rings.py`
-  and `test_reprofile.py`, the RAM wrappers' shape-choice functions are
-  waived because they run only at elaboration, and the lean top-level branch
-  is hit by `write_paths_meet`. This was checked on the coverage data of
-  those tests alone, not by `make coverage` over a whole `make test`. Toggle
-  counts include the random values before reset, so some bits that the ports
-  never drive count as toggled, and several cover points read internal
-  signals of fol_spill, fol_spill_wr and fol_jobq.
+  and `[3]`, `m_axi_arlen[7]`, `m_axi_awlen[5]` and `[7]`,
+  `m_axi_wstrb[0]`). They are listed, not waived. Toggle counts include the
+  random values before reset, so some bits that the ports never drive count
+  as toggled, and several cover points read internal signals of fol_spill,
+  fol_spill_wr and fol_jobq.
 - Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
   M141 are probably equivalent but not proved. M53 and M174 only move a cycle
   that the specification does not state, and M128 changes the cycles of no
