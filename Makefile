@@ -9,7 +9,7 @@ LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 .PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
-	link link-fixed link-sync link-fade link-acq link-acq-early link-acq-paired link-acq-behind
+	link link-fixed link-sync link-sync-paired link-fade link-acq link-acq-early link-acq-paired link-acq-behind
 
 all: ci
 
@@ -161,7 +161,7 @@ LINK_ARGS ?=
 
 link:
 	@status=0; \
-	for target in link-fixed link-sync link-fade link-acq; do \
+	for target in link-fixed link-sync link-sync-paired link-fade link-acq; do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	exit $$status
@@ -171,6 +171,9 @@ link-fixed:
 
 link-sync:
 	$(PYTHON) dv/link/sync_loss.py --jobs $(JOBS) $(LINK_ARGS)
+
+link-sync-paired:
+	$(PYTHON) dv/link/sync_paired.py --jobs $(JOBS) $(SYNC_ARGS)
 
 link-fade:
 	$(PYTHON) dv/link/fade.py --jobs $(JOBS) $(LINK_ARGS)

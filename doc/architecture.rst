@@ -285,11 +285,103 @@ Loops and slips
 fol_sync keeps its loops, and fol_mf gives them data-aided error terms over
 the lead from lead-mode strobe 8 on. Pilots and data decisions then drive
 the loops, which keeps the decision-directed terms of the earlier design in
-the data segments. Widening the loop in lead mode (two narrowing steps
-back) was tried on the model and made the frequency error worse, because
-the error terms arrive about five symbols late, so the loop gains are those
-of the earlier design. The slip target is at most 1e-4 of detected bursts
-at the operating point.
+the data segments. The error terms arrive about five symbols after the
+symbol they measure. Widening the loop in lead mode (two narrowing steps
+back) was tried on the model and made the frequency error worse, so the loop
+gains are those of the earlier design. At the reset shifts the carrier loop
+starts with a natural frequency of 0.044 rad per symbol, a damping of 0.71
+and a noise bandwidth of about 0.023 of the symbol rate. The timing loop
+(``timing_kp`` = 6, ``timing_ki`` = 10) has the same natural frequency but a
+damping of only about 0.2.
+
+A side check on the model, which is not a make target, followed the NCO
+phase, frequency and strobe time of 480 bursts of the ``make
+link-acq-paired`` stream (default build, seed 1) against the channel truth.
+14 of the 469 detected bursts slipped. In 10 of them the decoder lost about
+half the bits, and in 4 it lost 1 to 4 bits. The timing error was 0.11
+symbol RMS at detection and grew to 0.19 symbol in the data, because the
+timing integrator has nothing to follow and only adds a random walk. In 9
+of the 10 whole-burst slips the strobe moved by more than half a symbol, 100
+to 400 symbols into the data, ahead of a carrier phase excursion in 7 of
+them, and in 6 the strobe ended a whole symbol or more off. The frequency
+error went from 0.0022 cycle per symbol RMS at detection to 0.0012 at strobe
+80 and 0.0004 at strobe 300.
+
+The same side check compared loop variants on the same bursts (the first
+120 bursts of that stream, 118 or 119 of them detected, and 192 of bursts 121 to
+320 for the last two rows). A slip is counted as in the budget, so a burst
+that loses a few bits counts as one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Loops
+     - Slips
+     - Whole-burst slips
+     - Timing RMS (symbol)
+   * - Present loops
+     - 4
+     - 4
+     - 0.168
+   * - Timing shifts 8 and 15 (integrator nearly off)
+     - 2
+     - 0
+     - 0.087
+   * - Carrier shifts 5, 12, 17 and timing shifts 8 and 15
+     - 4
+     - 4
+     - 0.236
+   * - Timing loop first order, shift 7 narrowing with the carrier loop
+     - 2
+     - 1
+     - 0.067
+   * - Same, timing terms from lead and pilots only (times 8)
+     - 1
+     - 0
+     - 0.108
+   * - Same, both loops on lead and pilots only (times 8)
+     - 20
+     - 15
+     - 0.109
+   * - First-order timing loop, pilot carrier terms times 4
+     - 1
+     - 0
+     - 0.067
+   * - Same, bursts 121 to 320
+     - 6 of 187
+     - 1
+     -
+   * - First-order timing loop without the pilot weight, bursts 121 to 320
+     - 4 of 188
+     - 2
+     -
+
+The first-order timing loop removes the timing slips (no strobe moved by
+half a symbol in 306 bursts), and whole-burst slips fell from 10 in 469 to
+1 in 306 with the pilot weight. In that whole-burst slip, and in three of
+the five other failures (12 to 18 bits lost), a carrier phase excursion of
+more than a quarter cycle starts 150 to 215 strobes into verify mode,
+shortly after the first narrowing step at strobe 136. The last two lose 3
+and 4 bits without such an excursion. The ideally synchronized twins of all
+six decode, so they count as slips.
+Over all 306 bursts the slip share stays near 2%, so neither variant is
+taken into the model yet. Pilots alone cannot carry the carrier loop at the
+operating point, because four known symbols in 36 do not pull in the 0.001
+to 0.002 cycle per symbol left after the lead, so the decision-directed
+carrier terms must stay in the data. Leaving the data out of the timing
+loop made the timing error worse. A narrower carrier loop from the start
+verified fewer bursts and slipped as often. The next steps are a carrier
+frequency path that does not take the noise of the early wide stage into
+the narrowed stages, and a later first narrowing step.
+
+``make link-sync-paired`` passes the same bursts through the present model
+and the loops of an earlier revision (``--old-loops``, by default revision
+75ab758, the loops described here) and counts slips, decoding failures and
+missed bursts of each. With the first-order timing loop and the pilot
+weight in the model it was run on 240 bursts of the default build and gave
+6 slips against 7 for the present loops (missed bursts 3 against 4). It was
+stopped there, and the lean build was not run.
 
 Area
 ~~~~

@@ -117,6 +117,7 @@ These targets run outside CI:
 | `make mutants-all` | the whole mutant campaign (the CI sample and 159 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
+| `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
 | `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers |
 | `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
@@ -207,11 +208,14 @@ meet the same budget when joined (`doc/layout.rst`).
   are shorter than 2,000 bursts for time. The `make link-sync` rows above
   were measured on the earlier rules.
 - 2.4 % of the detected bursts in the default build and 2.7 % in the lean
-  build slip, against a target of at most 1e-4. The preamble leaves a
-  frequency error of about 0.002 cycle per symbol RMS at the operating
-  point, and the carrier loop, fed four symbols late by the matched filter,
-  does not pull it in before the data. A frequency estimate from the pilot
-  groups is the next step.
+  build slip, against a target of at most 1e-4. In a side check on the
+  model most whole-burst slips began as timing slips of the strobe, 100 to
+  400 symbols into the data, because the timing integrator only adds a
+  random walk. A first-order timing loop with a weight on the pilot carrier
+  terms removed the timing slips and most whole-burst slips, but bursts
+  that lose a few bits after a carrier phase excursion kept the slip share
+  near 2 %, so it was not taken into the model (architecture document,
+  section Loops and slips).
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
