@@ -383,6 +383,37 @@ weight in the model it was run on 240 bursts of the default build and gave
 6 slips against 7 for the present loops (missed bursts 3 against 4). It was
 stopped there, and the lean build was not run.
 
+A second schedule was then tried on the model and is not in the model or
+the RTL. The carrier loop narrowed its frequency path first (ki + 2 and
+kr + 3 at strobes 40 and 136) and its phase path later (kp + 1 at 256 and
+520), the timing loop was first order with a gain that narrowed with the
+phase path, and pilot carrier terms were weighted by four. On 800 paired
+bursts a build (``make link-sync-paired`` with that model) the slips fell
+from 21 of 776 detected bursts to 7 of 782 in the default build (8.9e-3)
+and from 19 of 780 to 4 of 786 in the lean build (5.1e-3), and missed
+bursts fell from 24 to 18 and from 20 to 14. That is still far above the
+slip bound. A review of the schedule before its RTL found three faults
+that keep it out of the design:
+
+* The weight of four on a pilot term gives a single pilot update a phase
+  gain of 0.25 while kp is 4, next to the stability limit of about 0.255
+  that the matched-filter delay of about 5.7 updates sets. A phase step
+  that meets a pilot group overshoots by 44 % at P = 4, and at P = 16 a
+  saturated group moves the phase by half a cycle.
+* Any non-zero timing integral gain was unstable once the delay is
+  counted, so the integrator could not follow a clock offset.
+* The stability rule kr + 8 > kp + ki ignores the delay (kp = 2, ki = 10,
+  kr = 14 meets it and is unstable), and bursts of K below about 100 never
+  reach the narrowed stages, while the paired runs were made at
+  K = 1,024 only.
+
+The review also found that the rate update rounds down, so the rate
+integrator drifts towards its negative limit, and that the status record's
+timing field would stay 0 with the integrator off. A next schedule must
+apply the pilot weight only where kp leaves room for it, narrow the timing
+integrator with its gain, count the loop delay in the stability rule and
+the damping table, round the rate update and be measured at K = 64 too.
+
 Area
 ~~~~
 

@@ -213,8 +213,13 @@ meet the same budget when joined (`doc/layout.rst`).
   random walk. A first-order timing loop with a weight on the pilot carrier
   terms removed the timing slips and most whole-burst slips, but bursts
   that lose a few bits after a carrier phase excursion kept the slip share
-  near 2 %, so it was not taken into the model (architecture document,
-  section Loops and slips).
+  near 2 %, so it was not taken into the model. A second schedule, with
+  the carrier loop's frequency path narrowed first, brought the slips on
+  800 paired bursts down to 8.9e-3 in the default build and 5.1e-3 in the
+  lean build, still far above the target, and its review found a pilot
+  weight next to the stability limit and an unstable timing integrator, so
+  it was not taken either (architecture document, section Loops and
+  slips).
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
