@@ -761,10 +761,12 @@ CI sample
 The sample is the first draw of 30 rows, half of them control lines, from all
 units including the front end. M15 (a condition of the fade neighbour term in
 fol_fade) left the table when that term was rewritten for the smoothed fade
-estimate, and M31 was drawn in its place. ``make mutants`` runs the sample
-against the unit tests only, followed by the equivalence proofs of its rows.
+estimate, and M31 was drawn in its place. M27 and M31 left with the
+fol_acq lines they changed when the two-stage acquisition replaced them, so
+the sample has 28 rows. ``make mutants`` runs the sample against the unit
+tests only, followed by the equivalence proofs of its rows.
 
-The unit tests kill 19 of the 30 rows. Two tests in
+The unit tests killed 19 of the first 30 rows. Two tests in
 ``dv/tests/fade/test_fade.py`` kill two more:
 
 * ``fade_strong_signal`` drives a clean burst at eight times the nominal
@@ -780,7 +782,10 @@ Both compare every token with the model. The remaining nine rows survive and
 carry their reason in the table. The sample was run again after the campaign
 (``mutants.py run``, the first step of ``make mutants``), on the RTL with the
 RAM mapping change of fol_jobq, and gave the same verdicts: 21 killed and the
-nine rows below explained.
+nine rows below explained. On the two-stage acquisition the 28 rows left give
+20 killed and eight explained. M27 (proved equivalent) and M31 (killed) are
+gone with their lines, and the row of M29 below was proved again on its new
+line.
 
 .. list-table::
    :header-rows: 1
@@ -820,8 +825,9 @@ nine rows below explained.
        in ``OUT_ADDR`` before any state reads it.
    * - M27
      - fol_acq ``div_neg_r``
-     - Equivalent, proved. Until the first division starts, the quotient is
-       0, and its negation is 0 as well.
+     - Left the table with its line, which the two-stage acquisition
+       removed. On the earlier rules it was proved equivalent, because the
+       quotient is 0 until the first division starts.
    * - M29
      - fol_acq ``cross_r``
      - Equivalent, proved. The candidate view is stored only in
