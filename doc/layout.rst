@@ -214,8 +214,7 @@ Results
 RTL change described below is made and has not been laid out yet.
 ``fol_jobq``, ``fol_spill`` and
 ``fol_regs`` have no finished layout. The front-end units (``fol_ingress``,
-``fol_acq``, ``fol_sync``, ``fol_fade`` and ``fol_mf``) are not laid out,
-because they are being redesigned.
+``fol_acq``, ``fol_sync``, ``fol_fade`` and ``fol_mf``) are not laid out.
 
 The figures below were measured by the check of ``make pnr``. The run times
 were taken with two threads (``PNR_CORES=2``) on a machine shared with other

@@ -331,11 +331,11 @@ meet the same budget when joined (`doc/layout.rst`).
   read enables are one gate behind registers. That RTL passes the engine
   tests and `test_top.py` but has not been laid out yet. fol_jobq,
   fol_spill and fol_regs have no finished layout, and the front-end units
-  are not laid out while they are being redesigned. fol_out was laid out
-  with the earlier configuration port on a 4 % core and not again since. The port budget counts each unit's own
-  clock tree against its register-to-output paths. The top level is not
-  assembled from the unit layouts, and `make pnr-gate` judges one-bit
-  outputs only.
+  (fol_ingress, fol_acq, fol_sync, fol_fade and fol_mf) are not laid out.
+  fol_out was laid out with the earlier configuration port on a 4 % core
+  and not again since. The port budget counts each unit's own clock tree
+  against its register-to-output paths. The top level is not assembled
+  from the unit layouts, and `make pnr-gate` judges one-bit outputs only.
 - The memory organization was reviewed after its RTL (rows M1 to M6). Read
   data of a RAM wrapper is now valid only in the cycle after the read, and
   every wrapper and macro model scrambles it in other cycles in simulation
