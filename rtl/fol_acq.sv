@@ -110,14 +110,16 @@ module fol_acq
   // Return the magnitude of a 12-bit sample, clamped to 2047
   function automatic logic [10:0] sample_mag(input logic signed [SAMPLE_W-1:0] x);
     logic [SAMPLE_W-1:0] negated;
+    logic [10:0] mag;
     negated = -x;
     if (!x[SAMPLE_W-1]) begin
-      return x[10:0];
+      mag = x[10:0];
     end else if (negated[SAMPLE_W-1]) begin
-      return 11'(ACQ_MAG_MAX);
+      mag = 11'(ACQ_MAG_MAX);
     end else begin
-      return negated[10:0];
+      mag = negated[10:0];
     end
+    return mag;
   endfunction
 
   // Return a reference sample times a 2-bit code
@@ -451,29 +453,33 @@ module fol_acq
 
   // Return round(128 cos) and round(128 sin) of 2 pi 3a/128 for the turns in use
   function automatic logic signed [CONST_W-1:0] turn_cos(input int a);
+    logic signed [CONST_W-1:0] value;
     case (a)
-      1: return CONST_W'(127);
-      2: return CONST_W'(122);
-      3: return CONST_W'(116);
-      4: return CONST_W'(106);
-      6: return CONST_W'(81);
-      9: return CONST_W'(31);
-      12: return CONST_W'(-25);
-      default: return '0;
+      1: value = CONST_W'(127);
+      2: value = CONST_W'(122);
+      3: value = CONST_W'(116);
+      4: value = CONST_W'(106);
+      6: value = CONST_W'(81);
+      9: value = CONST_W'(31);
+      12: value = CONST_W'(-25);
+      default: value = '0;
     endcase
+    return value;
   endfunction
 
   function automatic logic signed [CONST_W-1:0] turn_sin(input int a);
+    logic signed [CONST_W-1:0] value;
     case (a)
-      1: return CONST_W'(19);
-      2: return CONST_W'(37);
-      3: return CONST_W'(55);
-      4: return CONST_W'(71);
-      6: return CONST_W'(99);
-      9: return CONST_W'(124);
-      12: return CONST_W'(126);
-      default: return '0;
+      1: value = CONST_W'(19);
+      2: value = CONST_W'(37);
+      3: value = CONST_W'(55);
+      4: value = CONST_W'(71);
+      6: value = CONST_W'(99);
+      9: value = CONST_W'(124);
+      12: value = CONST_W'(126);
+      default: value = '0;
     endcase
+    return value;
   endfunction
 
   logic [2:0] bank_step;
