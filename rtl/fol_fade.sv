@@ -99,16 +99,19 @@ module fol_fade
 
   // Quantize a rotated component for the correlation
   function automatic q_t quantize(input logic signed [IQ_W:0] value);
+    q_t result;
     logic signed [IQ_W+1:0] rounded;
     logic signed [IQ_W+1-FADE_Q_SHIFT:0] shifted;
     rounded = (IQ_W + 2)'(value) + (IQ_W + 2)'(1 << (FADE_Q_SHIFT - 1));
     shifted = (IQ_W + 2 - FADE_Q_SHIFT)'(rounded >>> FADE_Q_SHIFT);
     if (shifted > (IQ_W + 2 - FADE_Q_SHIFT)'(FADE_Q_MAX)) begin
-      return q_t'(FADE_Q_MAX);
+      result = q_t'(FADE_Q_MAX);
     end else if (shifted < -(IQ_W + 2 - FADE_Q_SHIFT)'(FADE_Q_MAX)) begin
-      return q_t'(-FADE_Q_MAX);
+      result = q_t'(-FADE_Q_MAX);
+    end else begin
+      result = q_t'(shifted);
     end
-    return q_t'(shifted);
+    return result;
   endfunction
 
   logic signed [IQ_W:0] v_re;
@@ -203,14 +206,17 @@ module fol_fade
 
   function automatic logic signed [IQ_W-1:0] premultiply_round(
       input logic signed [SUM_W-1:0] value);
+    logic signed [ IQ_W-1:0] result;
     logic signed [SUM_W-1:0] shifted;
     shifted = (value + SUM_W'(1 << (FADE_OUT_SHIFT - 1))) >>> FADE_OUT_SHIFT;
     if (shifted > SUM_W'((1 << (IQ_W - 1)) - 1)) begin
-      return IQ_W'((1 << (IQ_W - 1)) - 1);
+      result = IQ_W'((1 << (IQ_W - 1)) - 1);
     end else if (shifted < -SUM_W'(1 << (IQ_W - 1))) begin
-      return IQ_W'(-(1 << (IQ_W - 1)));
+      result = IQ_W'(-(1 << (IQ_W - 1)));
+    end else begin
+      result = IQ_W'(shifted);
     end
-    return IQ_W'(shifted);
+    return result;
   endfunction
 
   fade_gain_t mult_gain;
@@ -334,15 +340,17 @@ module fol_fade
                                                              input logic signed [2:0] e);
     logic signed [FADE_ACC_W+1:0] half;
     logic signed [FADE_ACC_W+1:0] quarter;
+    logic signed [FADE_ACC_W+1:0] result;
     half    = (FADE_ACC_W + 2)'(q >>> 1);
     quarter = (FADE_ACC_W + 2)'(q >>> 2);
     case (e)
-      3'sd1:   return quarter;
-      3'sd2:   return half;
-      -3'sd1:  return -quarter;
-      -3'sd2:  return -half;
-      default: return '0;
+      3'sd1:   result = quarter;
+      3'sd2:   result = half;
+      -3'sd1:  result = -quarter;
+      -3'sd2:  result = -half;
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   logic signed [FADE_ACC_W+1:0] own_re;
@@ -373,16 +381,19 @@ module fol_fade
   // ---------------------------------------------------------------------------
 
   function automatic gain_t normalize(input acc_t acc, input logic [FADE_RECIP_W-1:0] recip);
+    gain_t result;
     logic signed [NORM_W-1:0] prod;
     logic signed [NORM_W-1:0] shifted;
     prod = NORM_W'(acc) * NORM_W'({1'b0, recip});
     shifted = (prod + NORM_W'(1 << (FADE_NORM_SHIFT - 1))) >>> FADE_NORM_SHIFT;
     if (shifted > NORM_W'((1 << (FADE_GAIN_W - 1)) - 1)) begin
-      return gain_t'((1 << (FADE_GAIN_W - 1)) - 1);
+      result = gain_t'((1 << (FADE_GAIN_W - 1)) - 1);
     end else if (shifted < -NORM_W'(1 << (FADE_GAIN_W - 1))) begin
-      return gain_t'(-(1 << (FADE_GAIN_W - 1)));
+      result = gain_t'(-(1 << (FADE_GAIN_W - 1)));
+    end else begin
+      result = gain_t'(shifted);
     end
-    return gain_t'(shifted);
+    return result;
   endfunction
 
   fade_gain_t group_r;
@@ -400,14 +411,17 @@ module fol_fade
 
   function automatic gain_t gain_step(input gain_t gain,
                                       input logic signed [FADE_SLOPE_W-1:0] slope);
+    gain_t result;
     logic signed [FADE_GAIN_W:0] sum;
     sum = (FADE_GAIN_W + 1)'(gain) + (FADE_GAIN_W + 1)'(slope);
     if (sum > (FADE_GAIN_W + 1)'((1 << (FADE_GAIN_W - 1)) - 1)) begin
-      return gain_t'((1 << (FADE_GAIN_W - 1)) - 1);
+      result = gain_t'((1 << (FADE_GAIN_W - 1)) - 1);
     end else if (sum < -(FADE_GAIN_W + 1)'(1 << (FADE_GAIN_W - 1))) begin
-      return gain_t'(-(1 << (FADE_GAIN_W - 1)));
+      result = gain_t'(-(1 << (FADE_GAIN_W - 1)));
+    end else begin
+      result = gain_t'(sum);
     end
-    return gain_t'(sum);
+    return result;
   endfunction
 
   // Shift right with rounding to nearest, so small residuals still move the estimate
@@ -421,6 +435,7 @@ module fol_fade
   function automatic logic signed [FADE_SLOPE_W-1:0] slope_update(
       input logic signed [FADE_SLOPE_W-1:0] slope, input gain_t group, input gain_t predicted,
       input logic [3:0] shift, input logic [FADE_SLOPE_W-2:0] limit);
+    logic signed [FADE_SLOPE_W-1:0] result;
     logic signed [DIFF_W-1:0] diff;
     logic signed [DIFF_W-1:0] sum;
     logic signed [DIFF_W-1:0] bound;
@@ -428,25 +443,30 @@ module fol_fade
     sum   = diff + DIFF_W'(slope);
     bound = $signed(DIFF_W'(limit));
     if (sum > bound) begin
-      return FADE_SLOPE_W'(bound);
+      result = FADE_SLOPE_W'(bound);
     end else if (sum < -bound) begin
-      return FADE_SLOPE_W'(-bound);
+      result = FADE_SLOPE_W'(-bound);
+    end else begin
+      result = FADE_SLOPE_W'(sum);
     end
-    return FADE_SLOPE_W'(sum);
+    return result;
   endfunction
 
   function automatic gain_t gain_smooth(input gain_t group, input gain_t predicted,
                                         input logic [3:0] shift);
+    gain_t result;
     logic signed [DIFF_W-1:0] diff;
     logic signed [DIFF_W-1:0] sum;
     diff = round_shift(DIFF_W'(group) - DIFF_W'(predicted), shift);
     sum  = DIFF_W'(predicted) + diff;
     if (sum > DIFF_W'((1 << (FADE_GAIN_W - 1)) - 1)) begin
-      return gain_t'((1 << (FADE_GAIN_W - 1)) - 1);
+      result = gain_t'((1 << (FADE_GAIN_W - 1)) - 1);
     end else if (sum < -DIFF_W'(1 << (FADE_GAIN_W - 1))) begin
-      return gain_t'(-(1 << (FADE_GAIN_W - 1)));
+      result = gain_t'(-(1 << (FADE_GAIN_W - 1)));
+    end else begin
+      result = gain_t'(sum);
     end
-    return gain_t'(sum);
+    return result;
   endfunction
 
   logic [7:0] slope_max;

@@ -53,6 +53,17 @@ def with_accumulator(rec, value):
     return fe.make_rec(fe.rec_common(rec), view)
 
 
+def with_gain(rec, gain, slope):
+    """Set both parts of the gain estimate and of its slope in a record."""
+    view = fe.rec_view(rec)
+    mask = (1 << 64) - 1
+    st = fe.FADE_SLICE.unpack((view >> fe.FADE_BASE) & mask)
+    st["g_re"] = st["g_im"] = gain
+    st["slope_re"] = st["slope_im"] = slope
+    view = (view & ~(mask << fe.FADE_BASE)) | (fe.FADE_SLICE.pack(st) << fe.FADE_BASE)
+    return fe.make_rec(fe.rec_common(rec), view)
+
+
 def wrap(angle):
     return (angle + np.pi) % (2 * np.pi) - np.pi
 
@@ -222,6 +233,43 @@ async def fade_accumulator_limits(dut):
         rec = count_strobes(outputs[-1][1].rec, outputs[-1][0])
     dut._log.info("accumulator limits: %d pieces of %d slots match the model",
                   -(-len(slots) // piece_len), piece_len)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fade_gain_limits(dut):
+    """Records entered with the gain at its limits and a full slope saturate the prediction as the model does."""
+    cfg = su.make_config(PROFILE, fade_slope_max=63, fade_shift=6)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(53)
+    burst = tx.random_burst(rng, PROFILE)
+    slots = su.slot_groups(su.burst_interpolants(burst, rng, esn0_db=12.0, phase=-0.7), rng)
+
+    # Run the burst in pieces, each from a record at the upper or lower limit
+    rec = su.detection_record()
+    piece_len = 10
+    for start in range(0, len(slots), piece_len):
+        gain, slope = (4095, 63) if (start // piece_len) % 2 == 0 else (-4096, -63)
+        piece = slots[start:start + piece_len]
+        outputs = await run_stream(drv, cfg, piece, with_gain(rec, gain, slope),
+                                   label=f"gain {gain} from slot {start}")
+        rec = count_strobes(outputs[-1][1].rec, outputs[-1][0])
+    dut._log.info("gain limits: %d pieces of %d slots match the model", -(-len(slots) // piece_len), piece_len)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def fade_smoothed_groups(dut):
+    """Smoothing on, so every pilot counts, with 16-symbol pilot groups, bit-exact with the model."""
+    profile = tx.with_profile(PROFILE, d=48, p=16, pilot_pat=0x9C35)
+    cfg = su.make_config(profile, fade_slope_max=(3 << 8) | 40, fade_shift=5)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(54)
+    burst = tx.random_burst(rng, profile)
+    slots = su.slot_groups(su.burst_interpolants(burst, rng, esn0_db=10.0, phase=2.2, freq=-0.0004), rng)
+    outputs = await run_stream(drv, cfg, slots, su.detection_record(), label="smoothed")
+    gains = [gain_of(tok.rec)[0] for _, tok in outputs]
+    dut._log.info("smoothed groups: %d slots match the model, final |g| %.0f", len(outputs), abs(gains[-1]))
 
 
 def test_fade():
