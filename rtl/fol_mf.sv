@@ -97,16 +97,19 @@ module fol_mf
 
   // Quantize the interpolants into window entries
   function automatic logic signed [MF_W_W-1:0] quantize(input logic signed [IQ_W-1:0] value);
+    logic signed [MF_W_W-1:0] result;
     logic signed [IQ_W:0] rounded;
     logic signed [IQ_W-MF_IN_SHIFT:0] shifted;
     rounded = (IQ_W + 1)'(value) + (IQ_W + 1)'(1 << (MF_IN_SHIFT - 1));
     shifted = (IQ_W - MF_IN_SHIFT + 1)'(rounded >>> MF_IN_SHIFT);
     if (shifted > (IQ_W - MF_IN_SHIFT + 1)'(MF_W_MAX)) begin
-      return MF_W_W'(MF_W_MAX);
+      result = MF_W_W'(MF_W_MAX);
     end else if (shifted < -(IQ_W - MF_IN_SHIFT + 1)'(MF_W_MAX)) begin
-      return MF_W_W'(-MF_W_MAX);
+      result = MF_W_W'(-MF_W_MAX);
+    end else begin
+      result = MF_W_W'(shifted);
     end
-    return MF_W_W'(shifted);
+    return result;
   endfunction
 
   mf_w_t x0;
@@ -262,16 +265,19 @@ module fol_mf
   // ---------------------------------------------------------------------------
 
   function automatic y_t round_y(input z_t value);
+    y_t result;
     logic signed [MF_Z_W:0] rounded;
     logic signed [MF_Z_W-MF_Y_SHIFT:0] shifted;
     rounded = (MF_Z_W + 1)'(value) + (MF_Z_W + 1)'(1 << (MF_Y_SHIFT - 1));
     shifted = (MF_Z_W - MF_Y_SHIFT + 1)'(rounded >>> MF_Y_SHIFT);
     if (shifted > (1 << (MF_Y_W - 1)) - 1) begin
-      return y_t'((1 << (MF_Y_W - 1)) - 1);
+      result = y_t'((1 << (MF_Y_W - 1)) - 1);
     end else if (shifted < -(1 << (MF_Y_W - 1))) begin
-      return y_t'(-(1 << (MF_Y_W - 1)));
+      result = y_t'(-(1 << (MF_Y_W - 1)));
+    end else begin
+      result = y_t'(shifted);
     end
-    return y_t'(shifted);
+    return result;
   endfunction
 
   z_t u_re;

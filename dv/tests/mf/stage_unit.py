@@ -12,6 +12,8 @@ from model import frontend as fe
 SLOT_CYCLES = 20
 LEVEL = 2048.0
 SYNC_MARKER = 1 << 415
+# Time of the first lead-mode strobe; lead strobe n is burst strobe n
+LEAD_FIRST_TIME = 37
 
 # fade_prof_t and fade_cfg_t members in declaration order, first member at the top
 FADE_PROF_FIELDS = [("k", 11), ("d", 8), ("p", 5), ("lead_len", 6), ("lead_pat", 32), ("pilot_pat", 16)]
@@ -69,10 +71,10 @@ def make_config(profile, **changes):
     return cfg
 
 
-def detection_record(prof_idx=0, prof_copy=1, seq=0):
-    """Record as fol_acq leaves it at detection: verify mode, hold, track view."""
+def detection_record(prof_idx=0, prof_copy=1, seq=0, mode=fe.MODE_VERIFY, **fields):
+    """Record at the start of verification, or in lead mode as fol_acq leaves it: hold, track view."""
     common = fe.COMMON.unpack(0)
-    common.update(mode=fe.MODE_VERIFY, hold=1, prof_idx=prof_idx, prof_copy=prof_copy, seq=seq)
+    common.update(mode=mode, hold=1, prof_idx=prof_idx, prof_copy=prof_copy, seq=seq, **fields)
     return fe.make_rec(common, SYNC_MARKER)
 
 
@@ -152,21 +154,24 @@ def track_diff(got, want):
     return out
 
 
-def interpolant_times(profile, num_syms_after):
-    """Times t of the interpolants from the half symbol before the first strobe on."""
-    first_strobe = 24 + profile.lead_len
-    count = 2 * num_syms_after + 1
+def interpolant_times(profile, num_syms_after, lead=False):
+    """Times t of the interpolants from the half symbol before the first strobe on.
+
+    The first strobe is that of verification, or with lead the first one of lead mode.
+    """
+    first_strobe = LEAD_FIRST_TIME if lead else 24 + profile.lead_len
+    count = 2 * (num_syms_after + 24 + profile.lead_len - first_strobe) + 1
     return first_strobe - 0.5 + 0.5 * np.arange(count)
 
 
 def burst_interpolants(burst, rng, esn0_db=None, phase=0.0, freq=0.0, level=LEVEL,
-                       extra_syms=6, gain=None):
+                       extra_syms=6, gain=None, lead=False):
     """Interpolants of fol_sync's output for one burst: list of (t, strobe, re, im).
 
     freq is in cycles per symbol, gain an optional complex function of t.
     """
     profile = burst.profile
-    t = interpolant_times(profile, 14 + burst.num_syms + extra_syms)
+    t = interpolant_times(profile, 14 + burst.num_syms + extra_syms, lead=lead)
     x = tx.waveform(burst, t) * np.exp(1j * (phase + 2 * np.pi * freq * t))
     if gain is not None:
         x = x * gain(t)

@@ -208,6 +208,67 @@ async def mf_reset_mid_burst(dut):
     assert drv.false_alarms == 0
 
 
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def mf_lead_mode(dut):
+    """A burst entered in lead mode, as fol_acq leaves it, switches to verification and closes bit-exactly."""
+    cfg = su.make_config(PROFILE, llr_scale_max=96)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(46)
+    burst = tx.random_burst(rng, PROFILE)
+    slots = su.slot_groups(su.burst_interpolants(burst, rng, esn0_db=12.0, phase=0.4, lead=True), rng)
+    rec = su.detection_record(seq=12, mode=fe.MODE_LEAD)
+    outputs, _ = await run_burst(drv, cfg, slots, rec, label="lead")
+    modes = [fe.rec_common(t.rec)["mode"] for t in outputs]
+    switch = modes.index(fe.MODE_VERIFY)
+    dut._log.info("lead mode: verification from slot %d of %d, %d symbols", switch, len(slots),
+                  len(spilled(outputs)))
+    assert switch > 0 and all(m == fe.MODE_LEAD for m in modes[:switch]), "lead mode left early"
+    check_burst_end(outputs, burst, 12, "lead")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def mf_full_scale(dut):
+    """Full-scale interpolants through a flat coefficient set clip y, the amplitude and the power as the model does."""
+    cfg = su.make_config(PROFILE, mf_coef=[2047] * 16, snr_shift=0, llr_scale_max=0)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    common = fe.COMMON.unpack(0)
+    common.update(mode=fe.MODE_TRACK, hold=1, prof_idx=0, prof_copy=1, sym_cnt=20, seq=7)
+    start = fe.make_rec(common, su.SYNC_MARKER)
+
+    # Phasors turning by 0 and by +-45 degrees per interpolant, strobed on every other one
+    for step in (0, 1, -1):
+        interps = []
+        for n in range(48):
+            x = 32767 * np.exp(1j * np.pi / 4 * step * n)
+            interps.append((0.0, n % 2 == 1, int(np.round(x.real)), int(np.round(x.imag))))
+        outputs, rec = await run_burst(drv, cfg, su.slot_groups(interps, np.random.default_rng(step + 60)),
+                                       start, label=f"turn {step}")
+        syms = spilled(outputs)
+        mf = fe.MF_SLICE.unpack(fe.rec_view(rec) & ((1 << 192) - 1))
+        dut._log.info("turn %+d: %d symbols, LLRs %s, mode %d, amp %d, pow %d", step, len(syms),
+                      sorted({t.llr for t in syms}), fe.rec_common(rec)["mode"], mf["amp"], mf["pow"])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def mf_verify_limits(dut):
+    """Verification sums entered at their 12-bit limits saturate as the model does."""
+    cfg = su.make_config(PROFILE, llr_scale_max=96)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(47)
+    burst = tx.random_burst(rng, PROFILE)
+    clean = su.slot_groups(su.burst_interpolants(burst, rng, esn0_db=20.0, level=2 * su.LEVEL), rng)
+    noise = su.slot_groups(su.noise_interpolants(rng, 60, level=2 * su.LEVEL), rng)
+    for name, slots, vfy in (("clean", clean[:40], 2047), ("noise", noise, -2048)):
+        before = drv.false_alarms
+        outputs, rec = await run_burst(drv, cfg, slots, su.detection_record(seq=2, vfy=vfy), label=name)
+        dut._log.info("%s from %d: verify pass %d, fail %d, false alarms %d", name, vfy,
+                      sum(t.verify_pass for t in outputs), sum(t.verify_fail for t in outputs),
+                      drv.false_alarms - before)
+
+
 def test_mf():
     rtl = runner.ROOT / "rtl"
     runner.run(
