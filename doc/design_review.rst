@@ -15,7 +15,10 @@ RAMs into the macro budget (single-port working banks and job queue, any
 number of words per register-file row, a short last row in flops, a lane mask
 gated per macro row). Unlike the others, that change was reviewed after its
 RTL was written. The rows F belong to the two-stage front end (coherent
-hypothesis bank, strong-signal floor and lead verification). Each row
+hypothesis bank, strong-signal floor and lead verification). The rows L
+belong to a loop schedule that was tried on a patched copy of the model
+against the slips and not adopted (architecture document, section Loops
+and slips). Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -648,3 +651,38 @@ listed in the README's known issues.
      - The early-commit section gives both margins, at the operating point
        and over all γ.
      - none (a restatement)
+   * - L1
+     - The schedule's slip count left out failures without a phase or timing excursion, which narrows the figure that the requirements define (a detected burst that fails with the loops and decodes with ideal synchronization). On 782 detected bursts that is 7 (8.9e-3), not 2.
+     - high
+     - The slip figure stays the requirements' one. ``make link-sync`` and ``make link-sync-paired`` count it that way, and excursions are only a diagnosis.
+     - ``make link-sync-paired``
+   * - L2
+     - A pilot carrier term weighted by four gives one update a phase gain of 0.25 while kp is 4, against a limit of about 0.255 set by the loop delay of about 5.7 updates. A phase step meeting a group of four pilots overshoots by 44 %, and at P = 16 a saturated group moves the phase by half a cycle.
+     - high
+     - Schedule not adopted. A later weight must leave the phase gain of a group inside the limit.
+     - none (the schedule is not in the design)
+   * - L3
+     - Any non-zero timing integral gain is unstable with the loop delay (timing_ki = 10 at kt = 7 grows by 1.0018 a symbol), so the advice to set it for a clock offset was unsafe.
+     - high
+     - Schedule not adopted.
+     - none (the schedule is not in the design)
+   * - L4
+     - The rule kr + 8 > kp + ki ignores the loop delay. kp = 2, ki = 10 and kr = 14 meet it and are unstable.
+     - medium
+     - Schedule not adopted. A later rule must count the delay.
+     - none (the schedule is not in the design)
+   * - L5
+     - Bursts below K of about 100 never reach the narrowed stages, and the paired runs were made at K = 1,024 only.
+     - medium
+     - Schedule not adopted. A later schedule must be measured at K = 64 too.
+     - none (the schedule is not in the design)
+   * - L6
+     - With the timing integrator off, the timing field of the status record stays 0.
+     - medium
+     - Schedule not adopted.
+     - none (the schedule is not in the design)
+   * - L7
+     - The rate update rounds down, so the rate integrator drifts towards its negative limit (mean −0.44 a update at kr = 17).
+     - low
+     - Not checked on the present loops, which were not part of the review.
+     - none
