@@ -273,15 +273,17 @@ module fol_sync
 
   // Return a rounded, saturated 10-bit derotated component
   function automatic logic signed [DROT_W-1:0] drot_round(input logic signed [PROD_W:0] value);
-    logic signed [PROD_W:0] shifted;
+    logic signed [  PROD_W:0] shifted;
+    logic signed [DROT_W-1:0] rounded;
     shifted = (value + (PROD_W + 1)'(1 << 15)) >>> 16;
     if (shifted > (PROD_W + 1)'((1 << (DROT_W - 1)) - 1)) begin
-      return DROT_W'((1 << (DROT_W - 1)) - 1);
+      rounded = DROT_W'((1 << (DROT_W - 1)) - 1);
     end else if (shifted < -(PROD_W + 1)'(1 << (DROT_W - 1))) begin
-      return DROT_W'(-(1 << (DROT_W - 1)));
+      rounded = DROT_W'(-(1 << (DROT_W - 1)));
     end else begin
-      return DROT_W'(shifted);
+      rounded = DROT_W'(shifted);
     end
+    return rounded;
   endfunction
 
   assign rot_re = (PROD_W + 1)'(prod_rc_r) + (PROD_W + 1)'(prod_is_r);
@@ -419,15 +421,17 @@ module fol_sync
                                                         input logic signed [SCALE_W-1:0] w);
     logic signed [SCALE_W-1:0] scaled;
     logic signed [SCALE_W-1:0] sum;
+    logic signed [IQ_W-1:0] result;
     scaled = (w * SCALE_W'(FARROW_SIXTH) + SCALE_W'(1 << (FARROW_SIXTH_SHIFT - 1))) >>> FARROW_SIXTH_SHIFT;
     sum = (SCALE_W'(s1) <<< 4) + scaled;
     if (sum > SCALE_W'((1 << (IQ_W - 1)) - 1)) begin
-      return IQ_W'((1 << (IQ_W - 1)) - 1);
+      result = IQ_W'((1 << (IQ_W - 1)) - 1);
     end else if (sum < -SCALE_W'(1 << (IQ_W - 1))) begin
-      return IQ_W'(-(1 << (IQ_W - 1)));
+      result = IQ_W'(-(1 << (IQ_W - 1)));
     end else begin
-      return IQ_W'(sum);
+      result = IQ_W'(sum);
     end
+    return result;
   endfunction
 
   always_ff @(posedge i_clk) begin

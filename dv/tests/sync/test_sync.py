@@ -195,6 +195,37 @@ async def sync_doppler_rate_clamp(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def sync_frequency_limits(dut):
+    """An error or rate update that would leave the 28-bit frequency range stops at its end."""
+    cfg = fe_unit.unit_config(carrier_kp=3, carrier_ki=8, carrier_kr=15, doppler_rate_max=2047)
+    drv = fe_unit.SlotDriver(dut, cfg)
+    await drv.start()
+    top = (1 << 27) - 1
+    bottom = -(1 << 27)
+
+    # Each case is the stored frequency, the stored rate, the carrier error and the expected frequency.
+    # At these gains an error e adds e * 2^14 to the frequency and e / 2 to the rate, which the
+    # frequency update also takes.
+    cases = [
+        (top, 0, 300, top),
+        (top - 1000, 2000, 0, top),
+        (top - 3 * (1 << 14), 0, 2, top - (1 << 14) + 1),
+        (top, 0, -300, top - 300 * (1 << 14) - 150),
+        (bottom, 0, -300, bottom),
+        (bottom + 1000, -2000, 0, bottom),
+        (bottom, 0, 300, bottom + 300 * (1 << 14) + 150),
+    ]
+    for n, (freq, rate, err, expected) in enumerate(cases):
+        st = {"marker": 1, "freq": freq, "rate": rate, "pos": 1 << 18}
+        rec = track_rec(fe.SYNC_SLICE.pack(st), err_carrier=err, err_timing=0, err_valid=1)
+        got = await check_slot(drv, cfg, fe.sample_token(5, 200, -100, rec), f"limit case {n}")
+        result = fe.SYNC_SLICE.unpack(fe.sync_slice(fe.rec_view(got.rec)))["freq"]
+        dut._log.info("frequency limit case %d: %d plus error %d and rate %d gives %d", n, freq, err, rate,
+                      result)
+        assert result == expected, f"limit case {n}: frequency {result}, expected {expected}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def chain_acq_sync(dut):
     """Detection hands sync a slice whose strobed interpolants sit on the transmitted phase."""
     cfg = fe_unit.unit_config()
@@ -254,7 +285,7 @@ def test_sync():
         test_dir=Path(__file__).parent,
         build_name="sync/unit",
         testcase=["sync_random_states", "sync_interp_count", "sync_frequency_step",
-                  "sync_doppler_rate_clamp"],
+                  "sync_doppler_rate_clamp", "sync_frequency_limits"],
     )
 
 

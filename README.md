@@ -178,7 +178,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_sync (93.9 % of lines on the full run, 93.0 % on its unit tests alone), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). fol_acq (100 % of lines and branches), fol_fade (98.6 % and 98.4 %) and fol_mf (98.5 % and 99.1 %) pass in both builds on their unit tests alone, measured after the last full run. The block reached 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build on the full run, with 16 waivers (32 now) | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit but the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). fol_acq (100 % of lines and branches), fol_fade (98.6 % and 98.4 %) and fol_mf (98.5 % and 99.1 %) pass in both builds on their unit tests alone, and fol_sync (100 % of 113 lines and 50 branches, with two saturations of `farrow_out` waived) on its unit tests plus `test_frontend.py`, measured after the last full run, where fol_sync had 93.9 % of lines. The block reached 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build on the full run, with 16 waivers (34 now) | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses, measured before the port and ring tests | `make coverage` |
 | Same, port bits left by the port and ring tests | every bit | 8 bits in each build, which no allowed transfer drives, listed as known misses | coverage data of `test_ports.py`, `test_rings.py` and `test_reprofile.py` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build, measured before the ring and reprofile tests, which hit the other two | `make coverage` |
@@ -282,20 +282,15 @@ meet the same budget when joined (`doc/layout.rst`).
   acquisition and not again on it. The reduced load case in `make test`
   passes on the present RTL.
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
-  reasons: fol_sync is below 95 % of lines, with 108 of 115 on the last
-  full `make test` and 107 on its unit tests alone. Six of its misses are
-  the branches of `drot_round` and `farrow_out`, which end in `return`.
-  Verilator 5.052 places the counter of a branch after its last statement,
-  so a branch that returns is never counted however often it runs. The
-  functions of fol_acq, fol_fade and fol_mf had the same fault and now
-  assign a result and return once. fol_sync keeps its functions until its
-  loops are reworked. The other
-  miss of fol_sync is the upper frequency clamp of the carrier loop.
-  fol_fade's `acc_add` and fol_mf's `err_round` also keep their returns
-  (two mutant rows sit on `acc_add`, and `err_round` belongs to the loop
-  terms), so one line and one branch of each stay uncounted. Their units
-  pass without them. Eight port bits in each build never toggle, because no
-  transfer of the interface section drives them (`m_axi_araddr[0]`, `[1]`
+  reasons. Verilator 5.052 places the counter of a branch after its last
+  statement, so a branch that ends in `return` is never counted however
+  often it runs. The functions of fol_acq, fol_sync, fol_fade and fol_mf
+  therefore assign a result and return once. fol_fade's `acc_add` and
+  fol_mf's `err_round` keep their returns (two mutant rows sit on
+  `acc_add`, and `err_round` belongs to the loop terms), so one line and one
+  branch of each stay uncounted. Their units pass without them. Eight port
+  bits in each build never toggle, because no transfer of the interface
+  section drives them (`m_axi_araddr[0]`, `[1]`
   and `[3]`, `m_axi_arlen[1]` and `[7]`, `m_axi_awlen[5]` and `[7]`,
   `m_axi_wstrb[0]`). They are listed, not waived. The other port bits and
   cover points that were listed are hit by `test_ports.py`, `test_rings.py`
