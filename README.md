@@ -179,7 +179,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_sync passes in both builds. fol_sync reaches 93.9 % of lines (108 of 115) on the whole suite. fol_acq (100 % of lines and branches), fol_fade (98.6 % and 98.4 %) and fol_mf (98.5 % and 99.1 %) reach their figures on their unit tests and `test_frontend.py`, measured after the last whole suite, on which they were below target before their functions were rewritten. The block reached 94.2 % of lines and 98.5 % of branches in the default build and 95.0 % and 98.8 % in the lean build on that suite, with 27 waivers (32 now) | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. fol_acq (100 % of lines and branches), fol_fade (98.6 % and 98.4 %), fol_mf (98.5 % and 99.1 %) and fol_sync (100 % of 113 lines and 50 branches, with two saturations of `farrow_out` waived as unreachable) reach their figures on their unit tests and `test_frontend.py`, measured after the last whole suite, on which they were below target before their functions were rewritten and their tests added. The block reached 94.2 % of lines and 98.5 % of branches in the default build and 95.0 % and 98.8 % in the lean build on that suite, with 27 waivers (34 now) | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
@@ -290,20 +290,18 @@ meet the same budget when joined (`doc/layout.rst`).
   acquisition and not again on it. The reduced load case in `make test`
   passes on the present RTL.
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
-  reasons: fol_sync is below 95 % of lines, with 108 of 115 on the whole
-  suite. Six of its misses are the branches of `drot_round` and
-  `farrow_out`, which end in `return`. Verilator 5.052 places the counter of
-  a branch after its last statement, so a branch that returns is never
-  counted however often it runs. The functions of fol_acq, fol_fade and
-  fol_mf had the same fault and now assign a result and return once. The
-  other miss of fol_sync is the upper frequency clamp of the carrier loop.
-  fol_fade's `acc_add` and fol_mf's `err_round` keep their returns (two
-  mutant rows sit on `acc_add`), so one line and one branch of each stay
-  uncounted, and their units pass without them. Seven port bits in each
-  build never toggle, because no
-  transfer of the interface section drives them (`m_axi_araddr[0]`, `[1]`
-  and `[3]`, `m_axi_arlen[7]`, `m_axi_awlen[5]` and `[7]`,
-  `m_axi_wstrb[0]`). They are listed, not waived. Toggle counts include the
+  reasons, are only port bits. Seven port bits in each build never toggle,
+  because no transfer of the interface section drives them
+  (`m_axi_araddr[0]`, `[1]` and `[3]`, `m_axi_arlen[7]`, `m_axi_awlen[5]`
+  and `[7]`, `m_axi_wstrb[0]`). They are listed, not waived. Verilator
+  5.052 places the counter of a branch after its last statement, so a branch
+  that ends in `return` is never counted however often it runs. The
+  functions of fol_acq, fol_sync, fol_fade and fol_mf therefore assign a
+  result and return once. fol_fade's `acc_add` and fol_mf's `err_round`
+  keep their returns (two mutant rows sit on `acc_add`), so one line and one
+  branch of each stay uncounted, and their units pass without them. The
+  front-end figures come from their unit tests and `test_frontend.py`, not
+  from `make coverage` over a whole `make test`. Toggle counts include the
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
