@@ -212,8 +212,11 @@ Results
 ``fol_out`` and ``fol_ilv`` are laid out and pass ``make pnr`` and
 ``make pnr-gate``. ``fol_siso`` missed the output budget on two paths. The
 RTL change described below is made and has not been laid out yet.
-``fol_jobq``, ``fol_spill`` and
-``fol_regs`` have no finished layout. The front-end units (``fol_ingress``,
+``fol_jobq`` is laid out and passes. Its run used the sources of
+``fol_jobq`` and its RAM wrappers as they are now, with the package
+``fol_pkg`` from before the two-stage acquisition, whose context record
+``fol_jobq`` does not use. ``fol_spill`` and ``fol_regs`` have no finished
+layout. The front-end units (``fol_ingress``,
 ``fol_acq``, ``fol_sync``, ``fol_fade`` and ``fol_mf``) are not laid out.
 
 The figures below were measured by the check of ``make pnr``. The run times
@@ -223,44 +226,56 @@ machine needs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 25 25 25 25
 
    * - Figure
      - fol_out
      - fol_ilv
+     - fol_jobq
    * - Setup slack, WC
      - 56.4 ps, ``o_comp_head[1]`` register to ``o_res_ready``
      - 3.4 ps, ``i_job[14]`` to ``g_r[1]``
+     - 6.3 ps, bank RAM row register to ``o_llr_rd_data[1]``
    * - Setup slack, BC
      - 439.7 ps, ``i_cfg[2128]`` to ``o_res_ready``
      - 362.3 ps, ``u_ext_ram`` macro read data to ``o_apri_rd_data[4]``
+     - 350.0 ps, bank macro read data to ``o_llr_rd_data[3]``
    * - Hold slack, WC
      - 19.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
      - 56.5 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
+     - 35.8 ps, ``i_cfg[4]`` to ``u_fetch.ring_beats_r[13]``
    * - Hold slack, BC
      - 24.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
      - 3.6 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
+     - 25.3 ps, ``i_cfg[4]`` to ``u_fetch.ring_beats_r[13]``
    * - Die size, core utilization
      - 102.80 × 102.80 µm, 4.8 %
      - 111.08 × 111.08 µm, 41.3 %
+     - 90.79 × 90.79 µm, 42.1 %
    * - Standard cells
      - 3,759 cells, 482.7 µm²
      - 29,982 cells, 3,983.8 µm²
+     - 12,047 cells, 1,619.0 µm²
    * - Macros
      - none
      - 9 × ``fakeregfile_32x46``, 919.3 µm²
+     - 20 × ``fakeram7_64x25`` and 2 × ``fakeram_64x20``, 1,692.4 µm²
    * - Power, WC and BC
      - 0.520 mW and 0.826 mW
      - 20.458 mW and 22.648 mW
+     - 23.408 mW and 24.348 mW
    * - Router DRC violations, unrouted nets
+     - 0 and 0
      - 0 and 0
      - 0 and 0
    * - Run time, peak memory
      - 124.9 min, 5.2 GB
      - 198.8 min, 9.0 GB
+     - 161.5 min, 4.7 GB
    * - ``make pnr-gate`` on the routed netlist
      - 11 one-bit outputs known in every cycle after reset, pass
      - 6 one-bit outputs known in every cycle after reset, pass
+     - not run
 
 The ``fol_out`` run predates the per-unit configuration ports. Its die was
 set by the 3,957 pins of the whole register set, not by its cells, on a 4 %
@@ -391,7 +406,7 @@ What the layout does not cover
 - ``fol_out`` has not been laid out again with its own configuration port
   and the common 40 % core. Its result above is from the earlier port, which
   carried the whole register set (3,957 pins), on a 4 % core.
-- ``fol_siso``, ``fol_jobq``, ``fol_spill`` and ``fol_regs`` have no passing
+- ``fol_siso``, ``fol_spill`` and ``fol_regs`` have no passing
   layout, and the front-end units are not laid out.
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
