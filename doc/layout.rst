@@ -275,7 +275,8 @@ machine needs.
    * - ``make pnr-gate`` on the routed netlist
      - 11 one-bit outputs known in every cycle after reset, pass
      - 6 one-bit outputs known in every cycle after reset, pass
-     - not run
+     - 10 one-bit outputs known in every cycle after reset, pass (6 bits of
+       ``o_llr_rd_data`` unknown, not judged)
 
 The ``fol_out`` run predates the per-unit configuration ports. Its die was
 set by the 3,957 pins of the whole register set, not by its cells, on a 4 %
@@ -411,4 +412,4 @@ What the layout does not cover
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
   one-bit output in the eight cycles after reset. Multi-bit outputs are
-  listed but not judged. It has been run on ``fol_out`` and ``fol_ilv``.
+  listed but not judged. It has been run on ``fol_out``, ``fol_ilv`` and ``fol_jobq``.
