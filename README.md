@@ -174,6 +174,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed. Measured on the earlier acquisition rules and not run on the two-stage acquisition | `make link-sync` |
+| Same, K = 64, on the two-stage acquisition | at most 0.5 dB | more than 1.75 dB in the default build (BER 5.5e-4 at 9.05 dB against 7.30 dB with ideal synchronization, 14 of 4,608 bursts missed and 6 of 4,594 detected bursts slipped there), the sweep stopped for time, missed. The lean build and the missed-burst check at ideal synchronization plus 0.5 dB were not run | `make link-sync LINK_ARGS="--k 64"` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed. Measured on the earlier acquisition rules | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
 | Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
@@ -275,7 +276,13 @@ meet the same budget when joined (`doc/layout.rst`).
   against 3.98 and 4.04 dB with ideal synchronization. The bit errors fell
   only slowly with Eb/N0 while the missed bursts stayed between 11 % and
   26 %, which points at whole bursts lost to carrier slips on top of the
-  acquisition misses.
+  acquisition misses. Those K = 1,024 figures are from the earlier
+  acquisition rules. On the two-stage acquisition only the default build at
+  K = 64 was run, and its sweep was stopped at 9.05 dB with a bit error rate
+  of 5.5e-4, more than 1.75 dB above ideal synchronization. There nearly
+  every burst that failed had slipped (6 of 4,594 detected bursts), so the
+  slips of the loops are the main cause. `make link-sync` at K = 1,024 and
+  the lean build were not run on the two-stage acquisition.
 - In Clarke fading at fd·T 0.001 the default build is not clearly better
   than the lean build. With its recommended setting it lost 74 of 400
   bursts against 76, a difference of 0.005 where 0.055 counts as clear
