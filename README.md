@@ -279,9 +279,10 @@ meet the same budget when joined (`doc/layout.rst`).
   acquisition misses. Those K = 1,024 figures are from the earlier
   acquisition rules. On the two-stage acquisition only the default build at
   K = 64 was run, and its sweep was stopped at 9.05 dB with a bit error rate
-  of 5.5e-4, more than 1.75 dB above ideal synchronization. There nearly
-  every burst that failed had slipped (6 of 4,594 detected bursts), so the
-  slips of the loops are the main cause. `make link-sync` at K = 1,024 and
+  of 5.5e-4, more than 1.75 dB above ideal synchronization. There every
+  detected burst that failed decoded with ideal synchronization (6 of 4,594
+  detected bursts), so the slips of the loops are the main cause, beside
+  14 missed bursts. `make link-sync` at K = 1,024 and
   the lean build were not run on the two-stage acquisition.
 - In Clarke fading at fd·T 0.001 the default build is not clearly better
   than the lean build. With its recommended setting it lost 74 of 400
