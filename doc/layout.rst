@@ -211,7 +211,8 @@ Results
 
 ``fol_out`` and ``fol_ilv`` are laid out and pass ``make pnr`` and
 ``make pnr-gate``. ``fol_siso`` missed the output budget on two paths. The
-RTL change described below is made and has not been laid out yet.
+RTL change described below is made, and a run on it met the budget up to
+global routing but did not finish.
 ``fol_jobq`` is laid out and passes. Its run used the sources of
 ``fol_jobq`` and its RAM wrappers as they are now, with the package
 ``fol_pkg`` from before the two-stage acquisition, whose context record
@@ -317,6 +318,14 @@ Every figure of ``check.log`` is taken as follows.
 
 fol_siso
 ~~~~~~~~
+
+A second run on the RTL with the registered loader tests reached detailed
+routing. Its worst setup slack at the slow corner was +234.9 ps after clock
+tree synthesis and +145.5 ps after global routing with its repair, with no
+negative slack, so the two outputs below now meet the budget. Detailed
+routing was stopped at 80 % of its first pass, with 6,369 violations still
+to repair, when the machine ran out of memory beside other jobs, so the unit
+has no finished layout and no sign-off figures.
 
 The ``fol_siso`` run was stopped in global routing, once the timing after
 clock tree synthesis showed that two outputs cannot meet the budget without
