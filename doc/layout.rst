@@ -407,6 +407,24 @@ register and reach ``ld_free_r`` 958.2 ps after the clock edge. With a clock
 tree of about 350 ps, both read enables should keep about 440 ps of the
 budget for their wires.
 
+fol_spill
+~~~~~~~~~
+
+``fol_spill`` registers its whole front-end token (about 700 bits) straight
+from its inputs, and once its clock tree is built every such flop violates
+the 62.5 ps minimum input delay by up to 53.7 ps. The first run stopped in
+clock tree synthesis, when hold repair reached the platform's limit of
+buffers at 20 % of the instances after 5,467 hold buffers. The repair limit
+of every unit layout is now half the instances (``syn/pnr_repair.tcl``),
+which leaves the results of the units laid out before unchanged, because
+none of them reached the old limit. The second run inserted 7,471 hold
+buffers, had a worst setup slack of +0.1 ps after clock tree synthesis and
+−0.8 ps after global routing (``i_cfg[1877]`` to ``u_wr.addr_r[39]``), and
+was still in detailed routing when these figures were taken, so it has no
+sign-off figures. A hold margin this costly suggests a register stage with
+a later clock or a shorter tree on the token path, which has not been
+tried.
+
 What the layout does not cover
 ------------------------------
 
