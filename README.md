@@ -98,15 +98,13 @@ make ci PYTHON=build/venv/bin/python
 | `make mutants` | the 28 mutants of the CI sample against their unit tests (two rows on lines of the earlier fol_acq left the table with their lines), and the equivalence proofs of its survivors (see `dv/mutants/mutants.tsv`) |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line, branch and toggle figures per unit for both builds and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
-On the last full run of `.ci/run` on a clean clone with an empty HOME (23
-minutes on 8 cores, which were also running a unit layout), lint, elab and
-`make ram-report` passed for both builds, `make formal` passed 17 of 17
-tasks, `make test` passed all 195 tests in 770 s, `make synth-lean` passed
-with 177,521 cells, and `make mutants` killed 21 of the 30 mutants of the CI
-sample, with 8 proved equivalent and 1 waived. `make coverage` then failed on
-one lean-build port bit (`apb_prdata[29]`) that it had not listed. That bit
-was added to the list of known misses, and `make coverage` passed on the
-data of the same run.
+On the last full run of `.ci/run` on a clean clone with an empty HOME (88
+minutes on 8 cores that were also running two unit layouts and other jobs,
+at a load of 12 to 48), lint and elab passed for both builds, `make
+ram-report` passed, `make formal` passed 18 of 18 tasks, `make test` passed
+242 tests with 9 strict expected failures in 4,206 s, `make synth-lean`
+passed with 180,658 cells, `make mutants` killed 20 of the 28 mutants of the
+CI sample with 7 proved equivalent and 1 waived, and `make coverage` passed.
 
 These targets run outside CI:
 
@@ -180,7 +178,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. fol_acq (100 % of lines and branches), fol_fade (98.6 % and 98.4 %), fol_mf (98.5 % and 99.1 %) and fol_sync (100 % of 113 lines and 50 branches, with two saturations of `farrow_out` waived as unreachable) reach their figures on their unit tests and `test_frontend.py`, measured after the last whole suite, on which they were below target before their functions were rewritten and their tests added. The block reached 94.2 % of lines and 98.5 % of branches in the default build and 95.0 % and 98.8 % in the lean build on that suite, with 27 waivers (34 now) | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
@@ -307,9 +305,7 @@ meet the same budget when joined (`doc/layout.rst`).
   functions of fol_acq, fol_sync, fol_fade and fol_mf therefore assign a
   result and return once. fol_fade's `acc_add` and fol_mf's `err_round`
   keep their returns (two mutant rows sit on `acc_add`), so one line and one
-  branch of each stay uncounted, and their units pass without them. The
-  front-end figures come from their unit tests and `test_frontend.py`, not
-  from `make coverage` over a whole `make test`. Toggle counts include the
+  branch of each stay uncounted, and their units pass without them.  Toggle counts include the
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
