@@ -129,9 +129,12 @@ step starts from. Then, per state:
   with the wrong p(n)), the new M is -512 and the new C is 0.
 
 The correction of a step is therefore added one step later, in the sum s of
-the next step of the same recursion. The normalization keeps every metric in
-the 10-bit range. It never subtracts the metric of a state that the pilots
-made unreachable, because the reference states are chosen as follows:
+the next step of the same recursion. The normalization is not shown to keep
+every outer metric inside the 10-bit range. With a priori values at ±31 some
+generator pairs, such as 20 and 20 (octal), drive an outer metric into the
+saturation above, which the model follows bit for bit. The normalization
+never subtracts the metric of a state that the pilots made unreachable,
+because the reference states are chosen as follows:
 
 .. list-table::
    :header-rows: 1

@@ -333,7 +333,10 @@ meet the same budget when joined (`doc/layout.rst`).
   runs at a 7-bit width took over 2 minutes for step 6, and an induction with
   lemmas on the metric differences of the inner warm-up and backward passes
   gave no answer within 5 minutes at 7 or 10 bits. The range over a whole
-  recursion is therefore not proved. `siso_ext` still takes the metrics as
+  recursion is therefore not proved. A hand search found that with a
+  priori values at ±31 the generator pair 20 and 20 (octal) drives an outer
+  metric into saturation (sums up to 573 against a top of 511), which the
+  RTL and the model both saturate. `siso_ext` still takes the metrics as
   free inputs.
 - Layout: fol_out, fol_ilv and fol_jobq are laid out and pass. fol_siso missed the
   port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
