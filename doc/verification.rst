@@ -996,12 +996,11 @@ mutant, where it fails.
        flush runs, and each flush starts by clearing it.
    * - M48
      - fol_ilv ``fl_chk_r``
-     - Known issue. In the first cycle after reset the mutant writes 0 to
-       address 0 of the decision RAM and folds one byte into the CRC. The
-       first flush of every job rewrites that address before fol_out
-       reads it, and the next half start reloads the CRC, so no test can
-       see the difference. The proof flow compares RAM inputs and cannot
-       show this.
+     - Killed by the unit tests through the assertion
+       ``a_flush_read_valid`` of fol_ilv, which came after the campaign run.
+       In the first cycle after reset the mutant compares and writes a
+       decision byte that was never read, which breaks the read timing of
+       the decision bank, so the first test fails at once.
    * - M49
      - fol_ilv ``crc_r``
      - Equivalent, proved. Every half start reloads the CRC before an
@@ -1012,10 +1011,12 @@ mutant, where it fails.
        2,352 once the sweep is done, so ``>`` and ``>=`` agree.
    * - M53
      - fol_ilv_chk ``chk_prev_r``
-     - Known issue. A set with pi(x+1) = pi(x) also has pi(x-1) =
-       pi(x+2), or a later pair when x is 0, which the map read catches.
-       The mutant therefore only moves the cycle of a refusal, and no
-       test checks that cycle beyond the limit of 2N + 8 cycles.
+     - Killed by the new unit test ``refusal_follows_first_repeat``. The
+       specification refuses a set as soon as a position is marked twice,
+       so sets of one K, D and P whose first repeat falls on the same j
+       must be refused in the same cycle, and a later j must be refused
+       later. Without the bypass, a repeat at pi(j) = pi(j - 1) is only
+       caught at a later j.
    * - M67
      - fol_jobq ``ord_abort_r``
      - Killed by the new unit test ``abort_mark_survives_later_entry``,
@@ -1157,9 +1158,12 @@ The times below are those of the second run.
      - 90 s
      - survived, known issue
 
-For M53, M128 and M174 a test was looked for first. The specification
-states the refusal of a repeated position only as coming within 2·N + 8
-cycles of the check's start, and no cycle for an admission. For M128 the
+Both runs were made on RTL without the read-timing assertions. Run again on
+the present RTL (``mutants.py run --all --only M48 M53``), M48 is killed by
+``a_flush_read_valid`` and M53 by its new test, each within 30 s.
+
+For M128 and M174 a test was looked for first. The specification states
+no cycle for an admission. For M128 the
 engine testbench counted the cycles of every half of the budget tests on the
 mutant, and they equal those of the design, so the cycle table of the
 decoder section does not catch it either.

@@ -422,6 +422,67 @@ async def commit_check(dut):
     dut._log.info("commit check: %d accepted, %d refused", accepted, refused)
 
 
+def first_repeat(n, f1, f2, top):
+    """First j up to top with pi(j) = pi(i) for an earlier i, as (j, i)."""
+    seen = []
+    for j in range(min(top, n - 1) + 1):
+        position = (f1 * j + f2 * j * j) % n
+        if position in seen:
+            return j, seen.index(position)
+        seen.append(position)
+    return None, None
+
+
+def repeat_sets(k, top, rng):
+    """Coefficient sets with their first repeat at j = 1 to top, keyed by
+    (j, adjacent), adjacent meaning pi(j) = pi(j - 1)."""
+    n = coded_len(k)
+    found = {}
+    for _ in range(2_000_000):
+        f1 = rng.randrange(n)
+        f2 = rng.randrange(n)
+        j, earlier = first_repeat(n, f1, f2, top)
+        if j is not None:
+            found.setdefault((j, earlier == j - 1), (f1, f2, earlier))
+        if len(found) == 2 * top - 1:
+            break
+    return found
+
+
+@cocotb.test()
+async def refusal_follows_first_repeat(dut):
+    """A set is refused as soon as a position is marked twice."""
+    await reset(dut)
+    rng = random.Random(53)
+
+    # Sets of one K, D and P differ only in where the first repeat falls
+    for k, d, p, top in ((64, 40, 5, 14), (1024, 128, 16, 3)):
+        n = coded_len(k)
+        sets = repeat_sets(k, top, rng)
+        assert len(sets) == 2 * top - 1, f"K = {k}: found {len(sets)} sets for repeats up to {top}"
+        cycles_of = {}
+        for (j, _), (f1, f2, earlier) in sorted(sets.items()):
+            assert not profile_ok(k, d, p, LEGAL_LEAD, f1, f2, LEGAL_ITER)
+            got, cycles = await run_check(dut, k, d, p, LEGAL_LEAD, f1, f2, LEGAL_ITER)
+            assert got == 0, f"K = {k}, f1 = {f1}, f2 = {f2}: accepted with pi({j}) = pi({earlier})"
+            assert cycles <= 2 * n + 8, f"K = {k}, f1 = {f1}, f2 = {f2}: took {cycles} cycles"
+            dut._log.info("K = %d, f1 = %d, f2 = %d, pi(%d) = pi(%d): refused in %d cycles",
+                          k, f1, f2, j, earlier, cycles)
+            cycles_of.setdefault(j, []).append(cycles)
+
+        # Check that the refusal cycle depends on the repeat index alone and grows with it
+        for j in sorted(cycles_of):
+            assert len(set(cycles_of[j])) == 1, (
+                f"K = {k}: sets with their first repeat at j = {j} refused after {cycles_of[j]} cycles"
+            )
+            if j > 1:
+                assert cycles_of[j][0] > cycles_of[j - 1][0], (
+                    f"K = {k}: repeat at j = {j} refused after {cycles_of[j][0]} cycles, "
+                    f"repeat at j = {j - 1} after {cycles_of[j - 1][0]}"
+                )
+        dut._log.info("K = %d: %d refusals follow their first repeat for j = 1 to %d", k, len(sets), top)
+
+
 def test_ilv():
     rtl = runner.ROOT / "rtl"
     runner.run(

@@ -309,9 +309,9 @@ meet the same budget when joined (`doc/layout.rst`).
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
-- Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
-  M141 are probably equivalent but not proved. M53 and M174 only move a cycle
-  that the specification does not state, and M128 changes the cycles of no
+- Mutants: 5 survivors of the campaign are not closed. M129, M140 and M141
+  are probably equivalent but not proved. M174 only moves a cycle that the
+  specification does not state, and M128 changes the cycles of no
   half that the budget tests run (`dv/mutants/mutants.tsv` gives each
   reason). The front-end units were not drawn in the campaign. M25 stays
   waived: it differs only if a held profile copy changes in mid-burst, which
