@@ -682,8 +682,9 @@ is then moved to ``dv/mutants/removed.tsv`` with the reason. Later draws only
 add rows and never reuse an id. After an edit moves lines,
 ``dv/mutants/mutants.py relocate`` follows each row to the line of its unit
 that still holds its old text, and ``relocate --remove`` moves the rows whose
-line is gone. M80 and M122 have left the table in this way. M122 went when
-the fol_siso loader took its free test from a register for the port budget.
+line is gone. A row whose line was rewritten comes back as an extra row with
+its own id and the same fault when another line of its unit now does the same
+job (see Rows added back).
 
 Running them
 ~~~~~~~~~~~~
@@ -762,9 +763,10 @@ The sample is the first draw of 30 rows, half of them control lines, from all
 units including the front end. M15 (a condition of the fade neighbour term in
 fol_fade) left the table when that term was rewritten for the smoothed fade
 estimate, and M31 was drawn in its place. M27 and M31 left with the
-fol_acq lines they changed when the two-stage acquisition replaced them, so
-the sample has 28 rows. ``make mutants`` runs the sample against the unit
-tests only, followed by the equivalence proofs of its rows.
+fol_acq lines they changed when the two-stage acquisition replaced them, and
+M27 later came back on the divider of fol_acq_vertex, so the sample has 29
+rows. ``make mutants`` runs the sample against the unit tests only, followed
+by the equivalence proofs of its rows.
 
 The unit tests killed 19 of the first 30 rows. Two tests in
 ``dv/tests/fade/test_fade.py`` kill two more:
@@ -785,7 +787,9 @@ RAM mapping change of fol_jobq, and gave the same verdicts: 21 killed and the
 nine rows below explained. On the two-stage acquisition the 28 rows left give
 20 killed and eight explained. M27 (proved equivalent) and M31 (killed) are
 gone with their lines, and the row of M29 below was proved again on its new
-line.
+line. With M27 back on fol_acq_vertex, the two steps of ``make mutants``
+(``mutants.py run`` and ``equiv.py``, two mutants at a time) give 20 killed
+and nine explained on the 29 rows, and all eight proofs of the sample pass.
 
 .. list-table::
    :header-rows: 1
@@ -824,10 +828,9 @@ line.
      - Equivalent, proved. The flag set for the completion entry is cleared
        in ``OUT_ADDR`` before any state reads it.
    * - M27
-     - fol_acq ``div_neg_r``
-     - Left the table with its line, which the two-stage acquisition
-       removed. On the earlier rules it was proved equivalent, because the
-       quotient is 0 until the first division starts.
+     - fol_acq_vertex ``neg_r``
+     - Equivalent, proved. The offset is 0 until the first start, because
+       the quotient is, and every start reloads the sign.
    * - M29
      - fol_acq ``cross_r``
      - Equivalent, proved. The candidate view is stored only in
@@ -854,8 +857,9 @@ for a survivor. fol_axi_wr_arb and fol_top have no unit tests, so their
 first-stage kills are top-level tests counted in the unit-test column.
 
 Of the 24 survivors, 10 are proved equivalent, 7 are killed by tests added for
-them, and 7 are known issues with their reasons. No row of the campaign is
-waived. Counting the seven rows that the new tests kill, the tests kill 143
+them, 1 (M174) is killed by the unit tests since the RAM wrappers show noise
+outside the cycle after a read, and 6 are known issues with their reasons. No
+row of the campaign is waived. Counting these eight rows, the tests kill 144
 of the 150 rows that are not proved equivalent. M71, M180, M186 and M188 were
 run again on their own once their tests existed
 (``mutants.py run --all --only M71 M180 M186 M188``), and all four were
@@ -1078,12 +1082,14 @@ mutant, where it fails.
        reset.
    * - M174
      - fol_spill_ring admission load
-     - Known issue. The mutant loads the admitted entry at op step 2
-       instead of 1, while the ring read data is still held, so the offer
-       comes one cycle later. A channel reset commits in slot phase 18,
-       and op steps 1 and 2 fall in phase 13 or earlier or at the slot
-       boundary, so the aborted flag is the same. The specification states
-       no cycle for an admission, so no test can hold the unit to it.
+     - Killed by the unit tests. The mutant loads the admitted entry at op
+       step 2, two cycles after its read of the ring-state RAM, and the RAM
+       wrappers show noise outside the cycle after a read. The entries of
+       ``pending_slots_and_drop`` and four other tests of
+       ``dv/tests/spill`` then differ from the model. The row survived the
+       campaign, which ran on wrappers that held their read data. There the
+       mutant only offered each admitted entry one cycle later, because no
+       other read of that RAM can start at op step 1.
    * - M176
      - fol_spill_ring ``op_ch_r``
      - Equivalent, proved. Every ring operation loads its channel when it
@@ -1114,7 +1120,10 @@ parameters of the engine datapath (``mutants.py run --all --only M48 M53
 M128 M129 M140 M141 M151 M174``, two at a time), and once more after the
 per-unit configuration ports were merged. Each survived its unit tests both
 times, and the top stage was skipped because every row carries its reason.
-The times below are those of the second run.
+The times below are those of the second run. These runs came before the RAM
+wrappers showed noise outside the cycle after a read. M174 was run again on
+its own on the present RTL (``mutants.py run --all --only M174``) and was
+killed by its unit tests in 114 s.
 
 .. list-table::
    :header-rows: 1
@@ -1157,12 +1166,58 @@ The times below are those of the second run.
      - 90 s
      - survived, known issue
 
-For M53, M128 and M174 a test was looked for first. The specification
-states the refusal of a repeated position only as coming within 2·N + 8
-cycles of the check's start, and no cycle for an admission. For M128 the
+For M53 and M128 a test was looked for first. The specification states the
+refusal of a repeated position only as coming within 2·N + 8 cycles of the
+check's start. For M128 the
 engine testbench counted the cycles of every half of the budget tests on the
 mutant, and they equal those of the design, so the cycle table of the
 decoder section does not catch it either.
+
+Rows added back
+~~~~~~~~~~~~~~~
+
+M15, M27, M80 and M122 left the table when edits rewrote their lines, and
+each was checked against the present RTL of its unit. Where a line now does
+the same job and takes the same fault, the row was added back with its id,
+unit, kind and operator, and its old and new text were taken from that line. The rows
+added back were run with ``mutants.py run --all --only M27 M80 M122``, two at
+a time. M80 and M122 were killed in the campaign before their lines changed,
+so the campaign figures above count them once, with that verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 30 32
+
+   * - Row
+     - Line that left
+     - Line now
+     - Outcome
+   * - M15
+     - ``rtl/fol_fade.sv`` 330, ``if (!edge_r[1]) begin``, which selected
+       the own term alone when the neighbour term was 0
+     - none
+     - Stays in ``removed.tsv``. ``edge_r`` is now the signed difference of
+       the neighbour signs, which ``edge_term`` decodes with a ``case``. No
+       line tests it through a negation, so the fault has no counterpart.
+   * - M27
+     - ``rtl/fol_acq.sv`` 580, ``div_neg_r  <= 1'b0;``
+     - ``rtl/fol_acq_vertex.sv`` 63, ``neg_r  <= 1'b0;``
+     - Survives ``dv/tests/acq`` (92 s) and is proved equivalent by
+       ``equiv.py M27`` (21 s).
+   * - M80
+     - ``rtl/fol_jobq_fetch.sv`` 190, ``assign o_hdr = {hdr_r[3], hdr_r[2],
+       hdr_r[1], hdr_r[0]};``
+     - ``rtl/fol_jobq_fetch.sv`` 187, the same assignment masked with
+       ``HDR_READ_MASK``
+     - Killed by ``dv/tests/jobq`` (80 s). ``fetch_split_and_iterations``
+       reads a frequency estimate of 0 in a result.
+   * - M122
+     - ``rtl/fol_siso_ctrl.sv`` 195, ``assign ld_issue = ld_active_r &&
+       ld_free;``
+     - ``rtl/fol_siso_ctrl.sv`` 212, ``assign ld_issue = ld_active_r &&
+       ld_free_r;``
+     - Killed by ``dv/tests/siso`` (120 s). ``k64_no_pilots`` sees an LLR
+       read beyond the burst.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1204,9 +1259,8 @@ nothing, so it only adds its own equality to the induction hypothesis.
      - ``w_sent_live``, the flag in ``OUT_PAYLOAD``, ``OUT_STATUS`` and
        ``OUT_DATA_B``
    * - M27
-     - ``div_neg_r``
-     - ``div_neg_live``, the sign while a division runs or the quotient is
-       not 0
+     - ``neg_r`` of both vertex instances
+     - ``neg_live``, the sign while a division runs or the quotient is not 0
    * - M29
      - ``cross_r``
      - ``cross_live``, the flag between the threshold and the last cycle
@@ -1279,6 +1333,8 @@ Of the other campaign proofs, the M40 setup fails on M41, the M77 setup on
 M78, the M89 setup on M85, the M125 setup on M124, the M151 and M152 setups
 on M153 and the M176 setup on M175, six rows that the unit tests kill, and
 M47, M49, M77, M125, M151, M152 and M176 fail without their observers.
+The M27 setup fails without its observer, with ``neg_r`` paired, and on a
+gate copy whose start loads the sign of a positive numerator (``num > 0``).
 
 Waiver
 ~~~~~~

@@ -61,10 +61,10 @@ PROOFS = {
     },
     "M27": {
         "module": "fol_acq",
-        "unmatched": ["div_neg_r"],
+        "unmatched": ["u_vertex_timing.neg_r", "u_vertex_freq.neg_r"],
         "observers": [
-            "(* keep *) logic div_neg_live;",
-            "assign div_neg_live = (div_busy_r || (div_quot_r != '0)) && div_neg_r;",
+            "(* keep *) logic neg_live;",
+            "assign neg_live = (busy_r || (quotient != '0)) && neg_r;",
         ],
         "seq": 1,
     },

@@ -95,7 +95,7 @@ make ci PYTHON=build/venv/bin/python
 | `make formal` | the SymbiYosys proofs of the three correctness properties, by induction and bounded from reset |
 | `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores, with line, branch, toggle and user coverage counted |
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
-| `make mutants` | the 28 mutants of the CI sample against their unit tests (two rows on lines of the earlier fol_acq left the table with their lines), and the equivalence proofs of its survivors (see `dv/mutants/mutants.tsv`) |
+| `make mutants` | the 29 mutants of the CI sample against their unit tests (M31 left the table with its line of the earlier fol_acq, and M27 came back on fol_acq_vertex), and the equivalence proofs of its survivors (see `dv/mutants/mutants.tsv`) |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line, branch and toggle figures per unit for both builds and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
 On the last full run of `.ci/run` on a clean clone with an empty HOME (88
@@ -105,6 +105,8 @@ ram-report` passed, `make formal` passed 18 of 18 tasks, `make test` passed
 242 tests with 9 strict expected failures in 4,206 s, `make synth-lean`
 passed with 180,658 cells, `make mutants` killed 20 of the 28 mutants of the
 CI sample with 7 proved equivalent and 1 waived, and `make coverage` passed.
+M27 has come back to the sample since, and the two steps of `make mutants`
+on the 29 rows give 20 killed, 8 proved equivalent and 1 waived.
 
 These targets run outside CI:
 
@@ -112,7 +114,7 @@ These targets run outside CI:
 |---|---|---|
 | `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
 | `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
-| `make mutants-all` | the whole mutant campaign (the CI sample and 158 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
+| `make mutants-all` | the whole mutant campaign (the CI sample and 160 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
@@ -181,8 +183,8 @@ cover points in `dv/sva/*_cov.sv`.
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
-| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
-| CI sample of 28 mutants | every survivor explained | 20 killed, 7 proved equivalent, 1 waived | `make mutants` |
+| Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 1 more (M174) by the unit tests since the RAM wrappers scramble stale read data, 10 proved equivalent, 6 listed below as known issues | `make mutants-all` |
+| CI sample of 29 mutants | every survivor explained | 20 killed, 8 proved equivalent, 1 waived | `make mutants` |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
@@ -309,9 +311,9 @@ meet the same budget when joined (`doc/layout.rst`).
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
-- Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
-  M141 are probably equivalent but not proved. M53 and M174 only move a cycle
-  that the specification does not state, and M128 changes the cycles of no
+- Mutants: 6 survivors of the campaign are not closed. M48, M129, M140 and
+  M141 are probably equivalent but not proved. M53 only moves a cycle that
+  the specification does not state, and M128 changes the cycles of no
   half that the budget tests run (`dv/mutants/mutants.tsv` gives each
   reason). The front-end units were not drawn in the campaign. M25 stays
   waived: it differs only if a held profile copy changes in mid-burst, which
