@@ -553,7 +553,7 @@ a warm-up over the last window would. The ACS loop is add, compare and
 select. Normalization and the max* correction of the previous step are
 folded into the next step's carry-save branch add. The budget is 12 cycles
 per information bit per iteration, and K = 80 at D = 8, P = 1 is the worst
-accepted case at 11.81.
+accepted case at 11.84.
 
 fol_ilv holds the extrinsic store in inner data order, generates the
 interleaver addresses with add-only recurrences, keeps the decision bank and

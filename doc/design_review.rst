@@ -56,7 +56,7 @@ listed in the README's known issues.
        D >= 8·P. The outer forward pass runs one window ahead in a forward
        memory of two outer windows, and the last two outer windows are one
        backward pass without warm-up. The worst accepted case, K = 80 at
-       D = 8, P = 1, takes 11.81 cycles, and K = 64 takes 11.67.
+       D = 8, P = 1, takes 11.84 cycles, and K = 64 takes 11.69.
      - fol_siso cycle counters at K = 64 to 112, 256 and 1,024 at the
        smallest and largest pilot overhead, both builds (budget entries in
        ``dv/tests/siso``)
@@ -238,7 +238,7 @@ listed in the README's known issues.
        K = 64 is not the worst size.
      - low
      - Measured. K = 80 (last outer window of 4 steps) at D = 8, P = 1 is
-       the worst case at 11.81 cycles.
+       the worst case at 11.84 cycles.
      - ``short_sizes_most_pilots`` in ``dv/tests/siso``
    * - E3
      - With the forward memory in two 1R1W RAMs, a warm-up beside a

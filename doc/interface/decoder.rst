@@ -323,43 +323,43 @@ same counts):
    * - 64
      - 8, 1
      - 327
-     - 420
-     - 11.67
+     - 421
+     - 11.69
    * - 64
      - 128, 16
      - 323
-     - 420
-     - 11.61
+     - 421
+     - 11.62
    * - 64
      - no pilots
      - 307
-     - 420
-     - 11.36
+     - 421
+     - 11.38
    * - 80
      - 8, 1
      - 395
-     - 550
-     - 11.81
+     - 552
+     - 11.84
    * - 256
      - 8, 1
      - 983
-     - 1,584
-     - 10.03
+     - 1,591
+     - 10.05
    * - 256
      - no pilots
      - 883
-     - 1,584
-     - 9.64
+     - 1,591
+     - 9.66
    * - 1,024
      - 8, 1
      - 3,575
-     - 6,240
-     - 9.58
+     - 6,271
+     - 9.62
    * - 1,024
      - no pilots
      - 3,187
-     - 6,240
-     - 9.21
+     - 6,271
+     - 9.24
 
 The window memory holds the forward metrics of two outer windows or of
 three inner windows in two RAMs of 64 × 80 bits. In the outer half each RAM

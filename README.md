@@ -317,11 +317,6 @@ meet the same budget when joined (`doc/layout.rst`).
   reason). The front-end units were not drawn in the campaign. M25 stays
   waived: it differs only if a held profile copy changes in mid-burst, which
   fol_regs never allows, and no proof was made.
-- The outer-half figures of the cycle table in the decoder section of the
-  specification are below what the engine testbench counts: 420 against 421
-  at K = 64, 550 against 552 at K = 80, 1,584 against 1,591 at K = 256 and
-  6,240 against 6,271 at K = 1,024 (`make test`, `dv/tests/siso`). The
-  inner-half figures agree.
 - Completion of every job is proved in parts. The job queue is proved at a
   depth of 4 (full queue and abort of a full queue included), while its
   bounded and progress checks run at depth 2. The spill part is proved at 2
