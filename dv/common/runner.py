@@ -2,6 +2,7 @@
 
 import fcntl
 import os
+import time
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -126,6 +127,11 @@ def run(
 
     With coverage False the simulation counts no coverage, even in make test.
     """
+    # A mutant run may name the one case (module.case) that kills its mutant
+    only = os.environ.get("FOL_TESTCASE", "")
+    if only.rpartition(".")[0] == test_module:
+        testcase = [only.rpartition(".")[2]]
+
     counted = bool(COVERAGE_DIR) and coverage
     build_dir = BUILD / "cov" / build_name if counted else BUILD / build_name
     build_args = VERILATOR_ARGS + list(extra_args or [])
@@ -135,6 +141,7 @@ def run(
         plusargs += coverage_plusargs(toplevel, sources, parameters or {}, build_name, test_module, testcase)
     runner = get_runner("verilator")
     print(f"runner: building {toplevel} in {build_dir}", flush=True)
+    build_start = time.monotonic()
 
     # Serialize builds of one folder, because pytest-xdist may run several
     # tests of the same build at once; the later ones find it up to date
@@ -149,7 +156,7 @@ def run(
             build_args=build_args,
             timescale=("1ns", "1ps"),
         )
-    print(f"runner: built {toplevel}", flush=True)
+    print(f"runner: built {toplevel} in {time.monotonic() - build_start:.0f} s", flush=True)
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])}
     env.update(extra_env or {})
     print(f"running {test_module} on {toplevel} in {build_dir}", flush=True)
