@@ -119,18 +119,19 @@ test:
 coverage:
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --out $(BUILD)/coverage
 
+# Every row of the mutant table: its own test, its proof or its waiver
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --python $(abspath $(PYTHON))
-	$(PYTHON) dv/mutants/equiv/equiv.py
 
-# Whole mutant campaign, outside CI; MUTANT_ARGS=--resume goes on after a stop
+# Staged campaign that finds each row's killing test, outside CI;
+# MUTANT_ARGS=--resume goes on after a stop
 MUTANT_ARGS ?=
 
 .PHONY: mutants-all
 
 mutants-all:
 	@status=0; \
-	$(PYTHON) dv/mutants/mutants.py run --all --top --remove --jobs $(JOBS) --python $(abspath $(PYTHON)) $(MUTANT_ARGS) || status=1; \
+	$(PYTHON) dv/mutants/mutants.py campaign --top --record --remove --jobs $(JOBS) --python $(abspath $(PYTHON)) $(MUTANT_ARGS) || status=1; \
 	$(PYTHON) dv/mutants/equiv/equiv.py --all || status=1; \
 	exit $$status
 

@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from collections import Counter
 from concurrent.futures import ThreadPoolExecutor
@@ -20,13 +21,14 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 REMOVED = ROOT / "dv" / "mutants" / "removed.tsv"
 BUILD = Path(os.environ.get("FOL_MUTANT_DIR", ROOT / "build" / "mutants")).resolve()
 RESULTS = BUILD / "results.tsv"
+CAMPAIGN = BUILD / "campaign.tsv"
 SEED_TEXT = "foligno-rx mutant draw"
 
 TABLE_NOTE = (
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy of rtl/ "
-    "and run against the named test; none of them is ever applied to the product."
+    "and run against the named test and cocotb case; none of them is ever applied to the product."
 )
-COLUMNS = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "in_ci", "known"]
+COLUMNS = ["id", "unit", "kind", "operator", "file", "line", "old", "new", "test", "case", "known"]
 REMOVED_NOTE = "# Rows that left mutants.tsv, with the reason. A row leaves only if it does not build or its line is gone."
 REMOVED_COLUMNS = ["id", "unit", "file", "line", "old", "new", "reason"]
 
@@ -48,23 +50,33 @@ UNITS = [
 # Units whose lines are drawn later, because their RTL is being reworked
 LATER_UNITS = ["fol_acq", "fol_sync", "fol_fade", "fol_mf", "fol_cordic"]
 
-# First stage: the tests of the unit itself
+# First stage: the tests of the unit itself, fast ones first
 UNIT_TESTS = {
-    "fol_ingress": ["dv/tests/ingress"],
+    "fol_ingress": ["dv/tests/ingress/test_ingress.py::test_ingress[5]", "dv/tests/ingress"],
     "fol_acq": ["dv/tests/acq"],
     "fol_sync": ["dv/tests/sync"],
     "fol_fade": ["dv/tests/fade"],
-    "fol_mf": ["dv/tests/mf"],
+    "fol_mf": ["dv/tests/mf/test_div.py", "dv/tests/mf"],
     "fol_spill": ["dv/tests/spill"],
     "fol_jobq": ["dv/tests/jobq"],
-    "fol_siso": ["dv/tests/siso"],
+    "fol_siso": [
+        "dv/tests/siso/test_siso.py::test_siso_budget_k256",
+        "dv/tests/siso/test_siso_formats.py",
+        "dv/tests/siso/test_siso.py::test_siso_budget_k64",
+        "dv/tests/siso/test_siso.py::test_siso_lean_budget_k256",
+        "dv/tests/siso/test_siso.py::test_siso_lean_budget_k64",
+        "dv/tests/siso/test_siso.py::test_siso_lean_budget_k1024",
+        "dv/tests/siso/test_siso.py::test_siso_budget_k1024",
+        "dv/tests/siso/test_siso.py::test_siso_lean",
+        "dv/tests/siso",
+    ],
     "fol_ilv": ["dv/tests/ilv"],
     "fol_out": ["dv/tests/out"],
     "fol_regs": ["dv/tests/regs/test_regs_unit.py"],
-    "fol_fifo": ["dv/tests/lib", "dv/tests/ingress"],
+    "fol_fifo": ["dv/tests/lib", "dv/tests/ingress/test_ingress.py::test_ingress[5]", "dv/tests/ingress"],
     "fol_div": ["dv/tests/mf/test_div.py"],
-    "fol_ram_sp": ["dv/tests/ingress", "dv/tests/spill", "dv/tests/jobq"],
-    "fol_ram_1r1w": ["dv/tests/jobq", "dv/tests/ilv", "dv/tests/siso"],
+    "fol_ram_sp": ["dv/tests/ingress/test_ingress.py::test_ingress[5]", "dv/tests/ingress", "dv/tests/jobq", "dv/tests/spill"],
+    "fol_ram_1r1w": ["dv/tests/jobq", "dv/tests/ilv", "dv/tests/siso/test_siso.py::test_siso_budget_k256", "dv/tests/siso"],
     "fol_axi_wr_arb": [],
     "fol_top": [],
 }
@@ -87,8 +99,8 @@ TOP_TESTS = {
     "fol_out": TOP_MEMORY,
     "fol_regs": [
         "dv/tests/regs/test_regs_top.py::test_regs_top",
-        "dv/tests/regs/test_regs_top.py::test_regs_top_commit",
         TOP + "test_top.py::test_top[profile_commit]",
+        "dv/tests/regs/test_regs_top.py::test_regs_top_commit",
     ],
     "fol_fifo": [TOP_INTERLEAVED],
     "fol_ram_sp": [TOP_INTERLEAVED],
@@ -483,7 +495,7 @@ def make_row(ident, item, used):
         "old": text.strip(),
         "new": apply_site(text, site).strip(),
         "test": " ".join(unit_tests(unit) or TOP_TESTS.get(unit, [])),
-        "in_ci": "no",
+        "case": "",
         "known": "",
     }
 
@@ -565,10 +577,24 @@ def relocate(args):
     return 1 if gone and not args.remove else 0
 
 
+def closure(row):
+    """Name how a row is closed: by its test, a proof, a waiver, or not yet."""
+    known = row.get("known") or ""
+    if known.startswith("equivalent: proved by"):
+        return "proof"
+    if known.startswith("waived:"):
+        return "waiver"
+    if known and not known.startswith("killed by"):
+        return "open"
+    return "test"
+
+
 def run_stage(work, tests, env, log, timeout):
-    """Run pytest on tests; return passed, failed, build error or timeout."""
+    """Run pytest -x on tests; return the outcome and the text it logged."""
     with log.open("a") as handle:
         handle.write(f"mutants: pytest -x {' '.join(tests)}\n")
+        if env.get("FOL_TESTCASE"):
+            handle.write(f"mutants: cocotb case {env['FOL_TESTCASE']}\n")
         handle.flush()
         start = len(log.read_text())
         process = subprocess.Popen(
@@ -584,18 +610,71 @@ def run_stage(work, tests, env, log, timeout):
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "timeout"
-    text = log.read_text()[start:]
+            return "timeout", ""
+    text = ANSI.sub("", log.read_text()[start:])
     if code == 0:
-        return "passed"
+        return "passed", text
 
     # A build that never finished is no kill; a failed test, assertion or
     # watchdog after a finished build is
     if text.count("runner: building") > text.count("runner: built"):
-        return "build error"
+        return "build error", text
     if code != 1:
-        return "pytest error"
-    return "failed"
+        return "pytest error", text
+    return "failed", text
+
+
+ANSI = re.compile(r"\x1b\[[0-9;]*m")
+FAILED_NODE = re.compile(r"^FAILED (\S+)", re.MULTILINE)
+FAILED_CASE = re.compile(r"cocotb\.regression\s+(\w+\.\w+) failed\b")
+
+
+def first_failure(text):
+    """Return the first failing pytest node and cocotb case of a log, or empty strings."""
+    node = FAILED_NODE.search(text)
+    case = FAILED_CASE.search(text)
+    return (node.group(1) if node else ""), (case.group(1) if case else "")
+
+
+def case_ran(text, case):
+    return re.search(r"cocotb\.regression\s+" + re.escape(case) + r" (passed|failed)\b", text) is not None
+
+
+_collected = {}
+
+
+def collect(tests, python):
+    """Expand folders and files into pytest node ids, in order, each once."""
+    key = tuple(tests)
+    if key not in _collected:
+        result = subprocess.run(
+            [python, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider", *tests],
+            cwd=ROOT,
+            capture_output=True,
+            text=True,
+        )
+        if result.returncode != 0:
+            raise SystemExit(f"mutants: pytest cannot collect {' '.join(tests)}\n{result.stdout[-2000:]}")
+        nodes = [line.strip() for line in result.stdout.splitlines() if "::" in line]
+        _collected[key] = list(dict.fromkeys(nodes))
+    return _collected[key]
+
+
+def campaign_stages(row, top, python):
+    """List the stages of a campaign row, each as pytest node ids.
+
+    The first stage is the unit's own tests, fast ones first, then whatever
+    the row's test column adds. The top stage goes only to a row with no
+    written reason, and leaves out nodes the first stage already ran.
+    """
+    unit = row["unit"]
+    first = collect(UNIT_TESTS.get(unit) or TOP_TESTS.get(unit, []), python)
+    own = [node for node in collect(row["test"].split(), python) if node not in first] if row["test"] else []
+    stages = [("unit", first + own)]
+    if top and not row.get("known"):
+        second = [node for node in collect(TOP_TESTS.get(unit, []), python) if node not in first + own]
+        stages.append(("top", second))
+    return [(name, nodes) for name, nodes in stages if nodes]
 
 
 def prepare(row):
@@ -614,11 +693,7 @@ def prepare(row):
     return work
 
 
-def run_one(row, args, top_only=False):
-    """Run one mutant through its unit tests, then its top-level tests if it survives."""
-    work = prepare(row)
-    if work is None:
-        return row["id"], "line gone", "", 0.0
+def mutant_env(work, args):
     env = dict(
         os.environ,
         FOL_RTL_DIR=str(work / "rtl"),
@@ -626,69 +701,206 @@ def run_one(row, args, top_only=False):
         FOL_PYTHON=args.python,
         TMPDIR="/tmp",
     )
+    env.pop("FOL_COVERAGE_DIR", None)
+    env.pop("FOL_TESTCASE", None)
 
     # Share the compiled Verilator runtime between mutants through ccache when the machine has it
     if shutil.which("ccache"):
         env.update(OBJCACHE="ccache", CCACHE_DIR=str(BUILD / "ccache"), CCACHE_SLOPPINESS="pch_defines,time_macros")
+    return env
+
+
+def check_test(work, tests, case, env, log, timeout):
+    """Run a row's own test on its mutant; return killed or the reason it is not."""
+    if case:
+        env = dict(env, FOL_TESTCASE=case)
+    outcome, text = run_stage(work, tests, env, log, timeout)
+    if outcome == "passed":
+        return "survived"
+    if outcome != "failed":
+        return outcome
+
+    # A named case that never ran means the filter matched nothing, which is no kill
+    if case and not case_ran(text, case):
+        return "case not run"
+    return "killed"
+
+
+def check_one(row, args):
+    """Close one row the way its table entry says: its own test, its proof or its waiver."""
+    how = closure(row)
+    if how == "waiver":
+        return "waived", 0.0
+    if how == "open":
+        return "open", 0.0
+    start = time.monotonic()
+    if how == "proof":
+        return ("proved" if prove(row) else "not proved"), time.monotonic() - start
+
+    work = prepare(row)
+    if work is None:
+        return "line gone", 0.0
+    log = work / "test.log"
+    log.write_text(f"mutants: {row['id']} {row['file']}:{row['line']}\n")
+    verdict = check_test(work, row["test"].split(), row.get("case", ""), mutant_env(work, args), log, args.timeout)
+    if verdict == "killed" and not args.keep:
+        shutil.rmtree(work / "build", ignore_errors=True)
+    return verdict, time.monotonic() - start
+
+
+def prove(row):
+    """Run the row's equivalence proof."""
+    sys.path.insert(0, str(ROOT / "dv" / "mutants" / "equiv"))
+    import equiv
+
+    if row["id"] not in equiv.PROOFS:
+        print(f"equiv: no proof set up for {row['id']}", flush=True)
+        return False
+    return equiv.prove(row)
+
+
+def campaign_one(row, args, top_only=False):
+    """Run one mutant through its unit tests, then its top-level tests if it survives."""
+    work = prepare(row)
+    if work is None:
+        return {"verdict": "line gone", "stage": "", "test": "", "case": "", "seconds": 0.0}
+    env = mutant_env(work, args)
     log = work / "test.log"
     log.write_text(f"mutants: {row['id']} {row['file']}:{row['line']}\n")
     start = time.monotonic()
-
-    # Give the top stage only to a survivor with no written reason
-    stages = [] if top_only else [("unit", row["test"].split())]
-    if args.top and not row.get("known"):
-        stages.append(("top", TOP_TESTS.get(row["unit"], [])))
-    verdict, stage_name = "survived", ""
+    stages = campaign_stages(row, args.top, args.python)
+    if top_only:
+        stages = [stage for stage in stages if stage[0] == "top"]
+    result = {"verdict": "survived", "stage": "", "test": "", "case": ""}
     for name, tests in stages:
-        if not tests or (name == "top" and tests == row["test"].split() and not top_only):
-            continue
-        stage_name = name
-        outcome = run_stage(work, tests, env, log, args.timeout)
+        result["stage"] = name
+        outcome, text = run_stage(work, tests, env, log, args.timeout)
         if outcome == "passed":
             continue
-        verdict = "killed" if outcome == "failed" else outcome
+        result["verdict"] = "killed" if outcome == "failed" else outcome
+        if outcome == "failed":
+            result["test"], result["case"] = first_failure(text)
         break
-    seconds = time.monotonic() - start
-    if verdict == "killed" and not args.keep:
+
+    # Keep the case only if it kills on its own, as the row will run it in CI
+    if args.record and result["verdict"] == "killed" and result["test"]:
+        if not result["case"] or check_test(work, [result["test"]], result["case"], env, log, args.timeout) != "killed":
+            result["case"] = ""
+            if check_test(work, [result["test"]], "", env, log, args.timeout) != "killed":
+                result["test"] = ""
+    result["seconds"] = time.monotonic() - start
+    if result["verdict"] == "killed" and not args.keep:
         shutil.rmtree(work / "build", ignore_errors=True)
-    return row["id"], verdict, stage_name, seconds
+    return result
 
 
-def read_results():
-    results = {}
-    for row in read_rows(RESULTS):
-        results[row["id"]] = row
-    return results
+def read_results(path):
+    return {row["id"]: row for row in read_rows(path)}
 
 
-def append_result(ident, verdict, stage, seconds):
-    new = not RESULTS.exists()
-    with RESULTS.open("a") as handle:
+def append_result(path, ident, result):
+    new = not path.exists()
+    with path.open("a") as handle:
         if new:
-            handle.write("id\tverdict\tstage\tseconds\n")
-        handle.write(f"{ident}\t{verdict}\t{stage}\t{seconds:.0f}\n")
+            handle.write("id\tverdict\tstage\ttest\tcase\tseconds\n")
+        handle.write(
+            f"{ident}\t{result['verdict']}\t{result.get('stage', '')}\t{result.get('test', '')}"
+            f"\t{result.get('case', '')}\t{result['seconds']:.0f}\n"
+        )
 
 
-def run(args):
-    rows = read_table()
-    if not args.all:
-        rows = [row for row in rows if row["in_ci"] == "yes"]
+def select(rows, args):
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
+    return rows
+
+
+def run(args):
+    """Close every row of the table in CI: killed by its own test, proved, or waived."""
+    rows = select(read_table(), args)
+    if not rows:
+        print("mutants: no row selected")
+        return 1
+    bad = [row["id"] for row in rows if row.get("case") in ("yes", "no")]
+    if bad:
+        print(f"mutants: the case column of {' '.join(bad)} holds yes or no, which is no cocotb case")
+        return 1
     BUILD.mkdir(parents=True, exist_ok=True)
-    done = read_results() if args.resume else {}
+    RESULTS.unlink(missing_ok=True)
+
+    # Start the top-level tests first, as they take longest
+    def cost(row):
+        return (closure(row) != "test", "dv/tests/top/" not in row["test"] and "_top" not in row["test"])
+
+    todo = sorted(rows, key=cost)
+    print(f"mutants: closing {len(todo)} rows on {args.jobs} workers", flush=True)
+    start = time.monotonic()
+
+    def one(row):
+        verdict, seconds = check_one(row, args)
+        append_result(RESULTS, row["id"], {"verdict": verdict, "seconds": seconds})
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} in {seconds:.0f} s", flush=True)
+        return row["id"], verdict
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = dict(pool.map(one, todo))
+    print(f"mutants: {len(todo)} rows in {time.monotonic() - start:.0f} s", flush=True)
+    return summary(rows, verdicts)
+
+
+def summary(rows, verdicts):
+    """Print the closure counts per unit and every row not closed; fail on any such row."""
+    columns = ["killed", "proved", "waived", "not closed"]
+    per_unit = {}
+    unclosed = []
+    for row in rows:
+        verdict = verdicts.get(row["id"], "not run")
+        counts = per_unit.setdefault(row["unit"], Counter())
+        counts["rows"] += 1
+        if verdict in ("killed", "proved", "waived"):
+            counts[verdict] += 1
+        else:
+            counts["not closed"] += 1
+            note = f" ({row['known']})" if row.get("known") else ""
+            unclosed.append(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}{note}")
+    total = Counter()
+    print(f"{'unit':16} {'rows':>5} " + " ".join(f"{name:>10}" for name in columns))
+    for unit in sorted(per_unit):
+        total.update(per_unit[unit])
+        print(f"{unit:16} {per_unit[unit]['rows']:5} " + " ".join(f"{per_unit[unit][name]:10}" for name in columns))
+    print(f"{'all':16} {total['rows']:5} " + " ".join(f"{total[name]:10}" for name in columns))
+    for line in unclosed:
+        print(line)
+    failed = bool(unclosed)
+    if total["waived"] > MAX_WAIVED:
+        print(f"mutants: {total['waived']} rows waived, more than the {MAX_WAIVED} allowed")
+        failed = True
+    print(
+        f"mutants: {total['killed']} killed, {total['proved']} proved equivalent, "
+        f"{total['waived']} waived, {total['not closed']} not closed"
+    )
+    return 1 if failed else 0
+
+
+MAX_WAIVED = 2
+
+
+def campaign(args):
+    """Run the staged campaign; with --record, write each kill's test into the table."""
+    rows = select(read_table(), args)
+    BUILD.mkdir(parents=True, exist_ok=True)
+    done = read_results(CAMPAIGN) if args.resume else {}
+    if not args.resume:
+        CAMPAIGN.unlink(missing_ok=True)
 
     # A unit-stage survivor of an earlier run goes on to the top stage
     def waiting(row):
         result = done.get(row["id"])
         if result is None:
             return True
-        top_tests = TOP_TESTS.get(row["unit"], [])
-        if not top_tests or top_tests == row["test"].split() or row.get("known"):
-            return False
-        return args.top and result["verdict"] == "survived" and result["stage"] == "unit"
+        return args.top and not row.get("known") and result["verdict"] == "survived" and result["stage"] == "unit"
 
     # Take the units in turn, so that a stopped run has figures for each of them
     rank = {}
@@ -696,18 +908,23 @@ def run(args):
     for row in rows:
         rank[row["id"]] = seen[row["unit"]]
         seen[row["unit"]] += 1
-    todo = sorted((row for row in rows if waiting(row)), key=lambda row: (row["in_ci"] == "yes", rank[row["id"]]))
+    todo = sorted((row for row in rows if waiting(row)), key=lambda row: rank[row["id"]])
     if not rows:
-        print("mutants: no row is enabled for this run")
+        print("mutants: no row selected")
         return 1
     print(f"mutants: running {len(todo)} mutants, {len(rows) - len(todo)} already run", flush=True)
 
     def one(row):
-        ident, verdict, stage, seconds = run_one(row, args, top_only=row["id"] in done)
-        append_result(ident, verdict, stage, seconds)
-        where = f" by {stage} tests" if verdict == "killed" else ""
-        print(f"{ident} {row['unit']} {row['file']}:{row['line']} {verdict}{where} in {seconds:.0f} s", flush=True)
-        return ident, verdict
+        result = campaign_one(row, args, top_only=row["id"] in done)
+        append_result(CAMPAIGN, row["id"], result)
+        verdict = result["verdict"]
+        where = f" by {result['test'] or result['stage'] + ' tests'}" if verdict == "killed" else ""
+        if result["case"]:
+            where += f" ({result['case']})"
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}{where} in {result['seconds']:.0f} s", flush=True)
+        if args.record and verdict == "killed" and result["test"]:
+            record(row["id"], result["test"], result["case"])
+        return row["id"], verdict
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = dict(pool.map(one, todo))
@@ -723,9 +940,22 @@ def run(args):
     return report(rows)
 
 
+_table_lock = threading.Lock()
+
+
+def record(ident, test, case):
+    """Write a row's killing test and cocotb case into the table."""
+    with _table_lock:
+        rows = read_table()
+        for row in rows:
+            if row["id"] == ident:
+                row["test"], row["case"] = test, case
+        write_table(rows)
+
+
 def report(rows):
-    """Print the kill rate per unit and every row not killed; fail on an unexplained one."""
-    results = read_results()
+    """Print the campaign's kill rate per unit and every row not killed."""
+    results = read_results(CAMPAIGN)
     per_unit = {}
     failed = 0
     pending = []
@@ -770,7 +1000,6 @@ def report(rows):
     if pending:
         print(f"mutants: {len(pending)} rows not run yet: {' '.join(pending)}")
     print(f"mutants: {total['killed']} killed, {total['explained']} survivors explained in the table, {failed} not closed")
-    print(f"{total['killed'] + total['explained']} passed, {failed + len(pending)} failed")
     return 1 if failed or pending else 0
 
 
@@ -784,19 +1013,21 @@ def main():
     relocate_parser = sub.add_parser("relocate", help="follow rows whose lines an edit moved")
     relocate_parser.add_argument("--remove", action="store_true", help="move rows whose line is gone to removed.tsv")
     sub.add_parser("sites", help="count the mutable lines and sites per unit")
-    run_parser = sub.add_parser("run", help="run the mutants enabled for CI")
-    run_parser.add_argument("--all", action="store_true", help="run every row")
-    run_parser.add_argument("--only", nargs="*", help="row ids to run")
-    run_parser.add_argument("--units", nargs="*", help="units to run")
-    run_parser.add_argument("--top", action="store_true", help="run the top-level tests on unit-stage survivors")
-    run_parser.add_argument("--resume", action="store_true", help="keep earlier results and run only the rest")
-    run_parser.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
-    run_parser.add_argument("--remove", action="store_true", help="move rows that do not build to removed.tsv")
-    run_parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one stage in seconds")
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    run_parser.add_argument("--python", default=sys.executable)
-    report_parser = sub.add_parser("report", help="print the kill rates of the last run")
-    report_parser.add_argument("--all", action="store_true", help="report every row")
+    run_parser = sub.add_parser("run", help="close every row: its own test, its proof or its waiver")
+    campaign_parser = sub.add_parser("campaign", help="run the staged campaign over the unit and top-level tests")
+    for each in (run_parser, campaign_parser):
+        each.add_argument("--only", nargs="*", help="row ids to run")
+        each.add_argument("--units", nargs="*", help="units to run")
+        each.add_argument("--keep", action="store_true", help="keep the builds of killed mutants")
+        each.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+        each.add_argument("--python", default=sys.executable)
+    run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one row's test in seconds")
+    campaign_parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one stage in seconds")
+    campaign_parser.add_argument("--top", action="store_true", help="run the top-level tests on unit-stage survivors")
+    campaign_parser.add_argument("--record", action="store_true", help="write the first failing test of each kill into the table")
+    campaign_parser.add_argument("--resume", action="store_true", help="keep earlier results and run only the rest")
+    campaign_parser.add_argument("--remove", action="store_true", help="move rows that do not build to removed.tsv")
+    sub.add_parser("report", help="print the kill rates of the last campaign")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
@@ -812,10 +1043,9 @@ def main():
             print(f"{unit:16} {weight:5} logic {len(mine):5} mutable  " + " ".join(f"{k}:{kinds[k]}" for k in KINDS))
         return 0
     if args.command == "report":
-        rows = read_table()
-        if not args.all:
-            rows = [row for row in rows if row["in_ci"] == "yes"]
-        return report(rows)
+        return report(read_table())
+    if args.command == "campaign":
+        return campaign(args)
     return run(args)
 
 

@@ -294,17 +294,26 @@ def prove(row):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("ids", nargs="*", help="mutant ids; those of the CI sample with a proof when empty")
-    parser.add_argument("--all", action="store_true", help="every row with a proof")
+    parser.add_argument("ids", nargs="*", help="mutant ids; every row the table marks as proved when empty")
+    parser.add_argument("--all", action="store_true", help="also the proofs of rows the table does not mark as proved")
     args = parser.parse_args()
     rows = {row["id"]: row for row in mutants.read_table()}
-    sample = [name for name in PROOFS if args.all or rows.get(name, {}).get("in_ci") == "yes"]
-    ids = args.ids or sorted(sample, key=lambda name: int(name[1:]))
+    proved = [name for name, row in rows.items() if mutants.closure(row) == "proof"]
+    extra = [name for name in PROOFS if args.all and name in rows and name not in proved]
+    ids = args.ids or sorted(proved + extra, key=lambda name: int(name[1:]))
+
+    # Name the proofs whose row has left the table, as they prove nothing now
+    for name in PROOFS:
+        if name not in rows and not args.ids:
+            print(f"equiv: {name} has no row in the table, its proof is not run")
+
     unknown = [name for name in ids if name not in PROOFS or name not in rows]
     if unknown:
         print(f"equiv: no proof set up for {' '.join(unknown)}")
         return 1
+    start = time.monotonic()
     failed = [name for name in ids if not prove(rows[name])]
+    print(f"equiv: {len(ids)} proofs in {time.monotonic() - start:.0f} s")
     print(f"{len(ids) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
