@@ -59,24 +59,16 @@ UNIT_TESTS = {
     "fol_mf": ["dv/tests/mf/test_div.py", "dv/tests/mf"],
     "fol_spill": ["dv/tests/spill"],
     "fol_jobq": ["dv/tests/jobq"],
-    "fol_siso": [
-        "dv/tests/siso/test_siso.py::test_siso_budget_k256",
-        "dv/tests/siso/test_siso_formats.py",
-        "dv/tests/siso/test_siso.py::test_siso_budget_k64",
-        "dv/tests/siso/test_siso.py::test_siso_lean_budget_k256",
-        "dv/tests/siso/test_siso.py::test_siso_lean_budget_k64",
-        "dv/tests/siso/test_siso.py::test_siso_lean_budget_k1024",
-        "dv/tests/siso/test_siso.py::test_siso_budget_k1024",
-        "dv/tests/siso/test_siso.py::test_siso_lean",
-        "dv/tests/siso",
-    ],
+    # The whole test_siso comes first although it is the longest node,
+    # because its first case is the shortest, and CI runs only that case
+    "fol_siso": ["dv/tests/siso"],
     "fol_ilv": ["dv/tests/ilv"],
     "fol_out": ["dv/tests/out"],
     "fol_regs": ["dv/tests/regs/test_regs_unit.py"],
     "fol_fifo": ["dv/tests/lib", "dv/tests/ingress/test_ingress.py::test_ingress[5]", "dv/tests/ingress"],
     "fol_div": ["dv/tests/mf/test_div.py"],
     "fol_ram_sp": ["dv/tests/ingress/test_ingress.py::test_ingress[5]", "dv/tests/ingress", "dv/tests/jobq", "dv/tests/spill"],
-    "fol_ram_1r1w": ["dv/tests/jobq", "dv/tests/ilv", "dv/tests/siso/test_siso.py::test_siso_budget_k256", "dv/tests/siso"],
+    "fol_ram_1r1w": ["dv/tests/jobq", "dv/tests/ilv", "dv/tests/siso"],
     "fol_axi_wr_arb": [],
     "fol_top": [],
 }
@@ -641,23 +633,30 @@ def case_ran(text, case):
 
 
 _collected = {}
+_collect_lock = threading.Lock()
 
 
 def collect(tests, python):
-    """Expand folders and files into pytest node ids, in order, each once."""
-    key = tuple(tests)
-    if key not in _collected:
-        result = subprocess.run(
-            [python, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider", *tests],
-            cwd=ROOT,
-            capture_output=True,
-            text=True,
-        )
-        if result.returncode != 0:
-            raise SystemExit(f"mutants: pytest cannot collect {' '.join(tests)}\n{result.stdout[-2000:]}")
-        nodes = [line.strip() for line in result.stdout.splitlines() if "::" in line]
-        _collected[key] = list(dict.fromkeys(nodes))
-    return _collected[key]
+    """Expand folders and files into pytest node ids, in the given order, each once.
+
+    Each entry is collected on its own, because pytest puts the nodes of one
+    file back into the file's order.
+    """
+    nodes = []
+    for test in tests:
+        with _collect_lock:
+            if test not in _collected:
+                result = subprocess.run(
+                    [python, "-m", "pytest", "--collect-only", "-q", "-p", "no:cacheprovider", test],
+                    cwd=ROOT,
+                    capture_output=True,
+                    text=True,
+                )
+                if result.returncode != 0:
+                    raise SystemExit(f"mutants: pytest cannot collect {test}\n{result.stdout[-2000:]}")
+                _collected[test] = [line.strip() for line in result.stdout.splitlines() if "::" in line]
+        nodes += _collected[test]
+    return list(dict.fromkeys(nodes))
 
 
 def campaign_stages(row, top, python):
@@ -750,7 +749,9 @@ def check_one(row, args):
 
 def prove(row):
     """Run the row's equivalence proof."""
-    sys.path.insert(0, str(ROOT / "dv" / "mutants" / "equiv"))
+    folder = str(ROOT / "dv" / "mutants" / "equiv")
+    if folder not in sys.path:
+        sys.path.insert(0, folder)
     import equiv
 
     if row["id"] not in equiv.PROOFS:
@@ -772,9 +773,12 @@ def campaign_one(row, args, top_only=False):
     if top_only:
         stages = [stage for stage in stages if stage[0] == "top"]
     result = {"verdict": "survived", "stage": "", "test": "", "case": ""}
-    for name, tests in stages:
+
+    # Run the nodes one at a time, because pytest runs the nodes of one file
+    # in the file's order whatever the order they are given in
+    for name, node in ((name, node) for name, nodes in stages for node in nodes):
         result["stage"] = name
-        outcome, text = run_stage(work, tests, env, log, args.timeout)
+        outcome, text = run_stage(work, [node], env, log, args.timeout)
         if outcome == "passed":
             continue
         result["verdict"] = "killed" if outcome == "failed" else outcome
@@ -830,9 +834,10 @@ def run(args):
     BUILD.mkdir(parents=True, exist_ok=True)
     RESULTS.unlink(missing_ok=True)
 
-    # Start the top-level tests first, as they take longest
+    # Start the top-level tests first and the proofs next, as they take longest
     def cost(row):
-        return (closure(row) != "test", "dv/tests/top/" not in row["test"] and "_top" not in row["test"])
+        top = closure(row) == "test" and ("dv/tests/top/" in row["test"] or "_top." in row["test"])
+        return (not top, closure(row) != "proof")
 
     todo = sorted(rows, key=cost)
     print(f"mutants: closing {len(todo)} rows on {args.jobs} workers", flush=True)
