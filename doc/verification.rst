@@ -573,14 +573,11 @@ Mutants
 
 The strength of the tests is measured with deliberate one-line faults in the
 RTL, called mutants. ``dv/mutants/mutants.tsv`` lists them, one row each, with
-the unit, the operator kind, the old and new text of the line and the tests
-that must catch it. Every mutant is applied to a copy of ``rtl/`` and never to
-the product. The table holds two sets:
-
-* the CI sample, M01 to M31 (``in_ci`` is ``yes``), which ``make mutants``
-  runs in CI against the unit tests;
-* the campaign, M32 onwards, drawn from every RTL file outside the front end,
-  which ``make mutants-all`` runs outside CI together with the sample.
+the unit, the operator kind, the old and new text of the line, the test and
+cocotb case that kill it, and how a row that no test kills is closed. Every
+mutant is applied to a copy of ``rtl/`` and never to the product.
+``make mutants`` runs every row of the table in CI, and ``make mutants-all``
+runs the staged campaign that finds the test of each row.
 
 Drawing the lines
 ~~~~~~~~~~~~~~~~~
@@ -675,23 +672,293 @@ The front-end units fol_acq, fol_sync, fol_fade and fol_mf, and fol_cordic,
 which only fol_acq instantiates, are not in this draw because their RTL is
 being reworked. They will get a later draw with ``--units`` that only adds
 rows, once their lines are settled. Until then their only mutants are those
-of the CI sample.
+of the first draw.
 
 A row leaves the table only if it does not build or its line is gone, and it
 is then moved to ``dv/mutants/removed.tsv`` with the reason. Later draws only
 add rows and never reuse an id. After an edit moves lines,
 ``dv/mutants/mutants.py relocate`` follows each row to the line of its unit
 that still holds its old text, and ``relocate --remove`` moves the rows whose
-line is gone. M80 and M122 have left the table in this way. M122 went when
-the fol_siso loader took its free test from a register for the port budget.
+line is gone.
+
+The table has changed in these ways since the first draw:
+
+* M15, a condition of the fade neighbour term in fol_fade, left when that
+  term was rewritten for the smoothed fade estimate, and M31 was drawn in its
+  place. ``removed.tsv`` did not exist yet, so M15 is not listed there.
+* M27 and M31 left with the fol_acq lines they changed when the two-stage
+  acquisition replaced them.
+* M80 left when the fetch unit of fol_jobq lost its header line, and M122
+  when the fol_siso loader took its free test from a register for the port
+  budget.
+* M77 sits on one of two identical lines of fol_jobq_fetch
+  (``err_r <= 1'b0;``, in the reset branch and in the start branch). An
+  edit that removed lines above them left the row's line number on the
+  start branch, whose text matched, so the move went unnoticed, and
+  ``relocate`` later kept the row there as the nearer of the two. The
+  mutant is a different fault there, and its proof fails. The row was put
+  back on the reset line it was drawn on, where the proof holds.
+
+A row's old text is checked, not its place, so check a moved row by hand
+when its old text appears more than once in its file.
 
 Running them
 ~~~~~~~~~~~~
 
-Each mutant is applied to its own copy of ``rtl/`` and run in two stages,
-each with ``pytest -x`` so that the first failure ends it:
+``make mutants`` closes every row of the table, and ``make ci`` runs it. A
+row is closed in one of three ways, and its ``known`` column says which.
 
-#. the tests in its row's ``test`` column, which are the unit's own tests;
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Closure
+     - ``known`` column
+     - What ``make mutants`` does
+   * - Killed
+     - empty, or ``killed by ...`` for a test added for the row
+     - applies the mutant to a copy of ``rtl/`` and runs the row's own test
+       on it
+   * - Proved equivalent
+     - ``equivalent: proved by ...``
+     - runs the row's proof (see Equivalence proofs below)
+   * - Waived
+     - ``waived: ...`` with the reason
+     - runs nothing and counts the row as waived
+
+The ``test`` column of a killed row holds the pytest node id of its test, and
+the ``case`` column the cocotb test case within it (``module.case``). The
+runner in ``dv/common`` passes the case to cocotb through ``FOL_TESTCASE``,
+so only that case runs. A row with an empty case runs the whole node.
+
+A row counts as killed only if its test fails after the build finished,
+whether by a wrong value, an assertion or the cycle watchdog of the
+testbench, and, when a case is named, only if that case ran. A build error,
+a test that passes and a run past the wall-clock limit (``--timeout``,
+900 s) leave the row not closed. So does any other text in ``known``, such
+as a known issue. The run fails on a row that is not closed and on more than
+two waived rows.
+
+At the end the run prints, per unit and in total, how many rows are killed,
+proved equivalent, waived and not closed, and then every row that is not
+closed with its verdict. The verdicts also go to
+``build/mutants/results.tsv`` and the log of each mutant to
+``build/mutants/<id>/test.log``. Where ``ccache`` is installed, the mutants
+share compiled objects through ``build/mutants/ccache``: the Verilator
+runtime and every generated file that a mutant leaves unchanged. ``.ci/run``
+installs it. Without it the run gives the same verdicts, only more slowly.
+
+.. code-block:: text
+
+   make mutants PYTHON=/path/to/venv/bin/python
+   make mutants PYTHON=/path/to/venv/bin/python JOBS=3
+   python3 dv/mutants/mutants.py run --only M40 M41
+   python3 dv/mutants/mutants.py run --units fol_spill --jobs 3
+
+The whole table was run with ``mutants.py run --jobs 3``, the command of
+``make mutants`` with ``JOBS=3``, from an empty ``ccache`` folder on the
+8-core machine while other jobs held it at a load of 30 to 40. It closed the
+186 rows in 2,010 s (34 minutes). The rows took 5,940 s together, so 8
+workers need about 12 minutes and 2 workers about 50 minutes if the rows
+share the workers evenly. ``make mutants`` with ``JOBS=8`` and a run
+without ``ccache`` were not timed. The build time below is that of the
+row's testbench, and the slowest build of each is the first one, before
+``ccache`` holds its unchanged files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 26 16 20
+
+   * - Rows
+     - Count
+     - Build, median (range)
+     - Row, median
+     - Rows together
+   * - Killed by a top-level test
+     - 11
+     - 125 s (60 to 315 s)
+     - 147 s
+     - 2,117 s
+   * - fol_siso
+     - 37
+     - 20 s (11 to 108 s)
+     - 30 s
+     - 1,306 s
+   * - fol_spill
+     - 28
+     - 10 s (7 to 20 s)
+     - 16 s
+     - 490 s
+   * - fol_regs
+     - 18
+     - 12 s (9 to 49 s)
+     - 17 s
+     - 462 s
+   * - fol_jobq
+     - 21
+     - 9 s (7 to 17 s)
+     - 13 s
+     - 375 s
+   * - fol_ilv
+     - 12
+     - 7 s (4 to 58 s)
+     - 10 s
+     - 172 s
+   * - fol_out
+     - 14
+     - 6 s (5 to 10 s)
+     - 10 s
+     - 165 s
+   * - fol_mf, fol_fade
+     - 5
+     - 8 s (7 to 47 s)
+     - 35 s
+     - 228 s
+   * - fol_ingress, fol_div, fol_fifo and the RAM wrappers
+     - 15
+     - 6 s (4 to 14 s)
+     - 8 s
+     - 131 s
+   * - Equivalence proofs
+     - 17
+     - none
+     - 7 s
+     - 494 s
+
+The top-level rows and then the proofs are started first, because they take
+longest. A row of the top level runs a single test case of ``fol_tb_top``,
+and every unit row a single case of its unit's testbench, except M67, whose
+case kills only after the earlier cases of ``test_jobq``.
+
+That run gave the counts below. The 7 rows not closed are the known issues
+M48, M53, M128, M129, M140, M141 and M174, so ``make mutants`` fails until
+each of them gets a test, a proof or one of the two waivers. The one waived
+row is M25.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Unit
+     - Rows
+     - Killed
+     - Proved equivalent
+     - Waived
+     - Not closed
+   * - fol_siso
+     - 45
+     - 37
+     - 4
+     - 0
+     - 4
+   * - fol_spill
+     - 37
+     - 31
+     - 4
+     - 1
+     - 1
+   * - fol_jobq
+     - 22
+     - 21
+     - 1
+     - 0
+     - 0
+   * - fol_regs
+     - 21
+     - 21
+     - 0
+     - 0
+     - 0
+   * - fol_ilv
+     - 19
+     - 12
+     - 5
+     - 0
+     - 2
+   * - fol_out
+     - 16
+     - 14
+     - 2
+     - 0
+     - 0
+   * - fol_ingress
+     - 7
+     - 7
+     - 0
+     - 0
+     - 0
+   * - fol_fade
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+   * - fol_top
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+   * - fol_axi_wr_arb
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_div
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_fifo
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_mf
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_ram_1r1w
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_ram_sp
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_acq
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+   * - All
+     - 186
+     - 161
+     - 17
+     - 1
+     - 7
+
+Finding the tests
+~~~~~~~~~~~~~~~~~
+
+``make mutants-all`` runs the staged campaign outside CI
+(``mutants.py campaign --top --record``) and writes the test of every row
+that it kills into the table. Each mutant is applied to its own copy of
+``rtl/`` and run in two stages, each with ``pytest -x`` so that the first
+failure ends it:
+
+#. the unit's own tests, fast ones first, followed by the row's own test if
+   that is another one;
 #. if it survives and its row gives no reason, the top-level tests that touch
    the unit, in the full build.
 
@@ -709,7 +976,7 @@ each with ``pytest -x`` so that the first failure ends it:
    * - fol_spill, fol_out
      - ``interleaved_channels``, ``spill_slverr``, ``axi_error_responses``
    * - fol_regs
-     - ``test_regs_top``, ``test_regs_top_commit``, ``profile_commit``
+     - ``test_regs_top``, ``profile_commit``, ``test_regs_top_commit``
    * - fol_ingress
      - ``interleaved_channels``, ``channel_reset_in_burst``
    * - fol_fifo, fol_ram_sp
@@ -718,31 +985,37 @@ each with ``pytest -x`` so that the first failure ends it:
 fol_axi_wr_arb and fol_top have no unit tests, so their first stage is the
 fol_spill set, with ``channel_reset_in_decoder`` added for fol_top. fol_div is
 used only by front-end units, so its mutants run against
-``dv/tests/mf/test_div.py`` alone.
+``dv/tests/mf/test_div.py`` alone. The order of the first stage is set in
+``UNIT_TESTS`` of ``mutants.py``, and each node runs in its own pytest call
+so that the order holds. ``test_div.py`` runs before ``test_mf``, and the
+ingress test with five front-end stages before the one with four. The whole
+``test_siso`` runs first in its folder although it is the longest node,
+because its first case (``k64_no_pilots``) is the shortest and CI runs only
+the recorded case.
 
-A mutant is killed when a test fails after its build finished, whether by a
-wrong value, an assertion or the cycle watchdog of the testbench. A build
-error is never a kill, and ``run --remove``, which ``make mutants-all``
-passes, moves the row to ``removed.tsv``. A stage that runs past
-its wall-clock limit (``--timeout``, 2,400 s) is not a kill either and is
-reported as a time-out.
+With ``--record`` the first failing pytest node and the first failing cocotb
+case in its log are written into the row's ``test`` and ``case`` columns. The
+case is then run again on its own and kept only if it kills alone, because
+an earlier case of the same simulation can leave the state that the failure
+needs. Otherwise the row keeps the whole node. Commit the table after the
+campaign. A build error is never a kill, and ``--remove``, which
+``make mutants-all`` passes, moves the row to ``removed.tsv``. A stage that
+runs past its wall-clock limit (``--timeout``, 2,400 s) is reported as a
+time-out.
 
 .. code-block:: text
 
-   make mutants PYTHON=/path/to/venv/bin/python
    make mutants-all PYTHON=/path/to/venv/bin/python JOBS=3
    make mutants-all PYTHON=/path/to/venv/bin/python JOBS=3 MUTANT_ARGS=--resume
-   python3 dv/mutants/mutants.py run --all --top --only M40 M41
-   python3 dv/mutants/mutants.py report --all
+   python3 dv/mutants/mutants.py campaign --top --record --only M40 M41
+   python3 dv/mutants/mutants.py report
 
-Every verdict is appended to ``build/mutants/results.tsv`` as it comes, so
+Every verdict is appended to ``build/mutants/campaign.tsv`` as it comes, so
 ``--resume`` goes on with the rows that have none and sends the unit-stage
 survivors of an earlier run without ``--top`` on to the top stage. The report
 prints the kill rate per unit, which is the killed rows over the killed and
 surviving ones, and then every row that was not killed. It fails while a
-survivor has no reason in its row or a row has not been run. The log of each
-mutant is ``build/mutants/<id>/test.log``. Where ``ccache`` is installed, the
-runs share the compiled Verilator runtime through it.
+survivor has no reason in its row or a row has not been run.
 
 Every survivor must be closed in one of four ways, and its row's ``known``
 column says which:
@@ -755,16 +1028,18 @@ column says which:
 * a known issue with its reason, which the README lists
   (``known issue: ...``).
 
-CI sample
-~~~~~~~~~
+Only the first three close a row in ``make mutants``. A known issue is
+counted as not closed there, so CI fails until the row gets a test, a proof
+or one of the two waivers.
 
-The sample is the first draw of 30 rows, half of them control lines, from all
-units including the front end. M15 (a condition of the fade neighbour term in
-fol_fade) left the table when that term was rewritten for the smoothed fade
-estimate, and M31 was drawn in its place. M27 and M31 left with the
-fol_acq lines they changed when the two-stage acquisition replaced them, so
-the sample has 28 rows. ``make mutants`` runs the sample against the unit
-tests only, followed by the equivalence proofs of its rows.
+First draw
+~~~~~~~~~~
+
+The first draw has 30 rows, half of them control lines, from all units
+including the front end. After the changes listed under Drawing the lines,
+28 of them are left (M01 to M30 without M15 and M27). Before the whole table
+ran in CI, ``make mutants`` ran only these rows, against the unit tests and
+then the proofs of their survivors.
 
 The unit tests killed 19 of the first 30 rows. Two tests in
 ``dv/tests/fade/test_fade.py`` kill two more:
@@ -779,11 +1054,10 @@ The unit tests killed 19 of the first 30 rows. Two tests in
   them.
 
 Both compare every token with the model. The remaining nine rows survive and
-carry their reason in the table. The sample was run again after the campaign
-(``mutants.py run``, the first step of ``make mutants``), on the RTL with the
-RAM mapping change of fol_jobq, and gave the same verdicts: 21 killed and the
-nine rows below explained. On the two-stage acquisition the 28 rows left give
-20 killed and eight explained. M27 (proved equivalent) and M31 (killed) are
+carry their reason in the table. These rows were run again after the
+campaign, on the RTL with the RAM mapping change of fol_jobq, and gave the
+same verdicts: 21 killed and the nine rows below explained. On the two-stage
+acquisition the 28 rows left give 20 killed and eight explained. M27 (proved equivalent) and M31 (killed) are
 gone with their lines, and the row of M29 below was proved again on its new
 line.
 
@@ -834,12 +1108,28 @@ line.
        ``CYC_CAPTURE``, one cycle after the threshold decision reloads
        ``cross_r``.
 
+Recorded tests
+~~~~~~~~~~~~~~
+
+The ``test`` and ``case`` columns of the table come from
+``mutants.py campaign --top --record --jobs 3`` over the 161 rows that are
+closed by a test. The 17 proved rows, the waived M25 and the 7 known issues
+were not run. All 161 rows were killed, 158 by the unit stage and 3 by the
+top stage (M109, M110 and M111 of fol_regs, by ``test_regs_top``), and none
+failed to build or ran into the wall-clock limit. The run took 62 minutes on
+3 workers of the shared 8-core machine. The case of every row kills on its
+own except that of M67, which keeps the whole ``test_jobq``.
+
+Most rows are killed by the first case of their unit's testbench, such as
+``k64_no_pilots`` for 36 of the 37 fol_siso rows.
+
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``dv/mutants/mutants.py run --all --top``, the
-run step of ``make mutants-all``, with two or three mutants at a time on the
-shared 8-core machine. All 160 rows were run, and none failed to build or ran
+The figures below come from the first staged campaign, with two or three
+mutants at a time on the shared 8-core machine. The script then ran the same
+two stages with the unit folders in their plain order, and wrote no tests
+into the table. All 160 rows were run, and none failed to build or ran
 into the wall-clock limit. The unit tests killed 133 of them and the
 top-level tests 3 more, and 24 survived both stages, a kill rate of 85.0 %.
 
@@ -857,9 +1147,7 @@ Of the 24 survivors, 10 are proved equivalent, 7 are killed by tests added for
 them, and 7 are known issues with their reasons. No row of the campaign is
 waived. Counting the seven rows that the new tests kill, the tests kill 143
 of the 150 rows that are not proved equivalent. M71, M180, M186 and M188 were
-run again on their own once their tests existed
-(``mutants.py run --all --only M71 M180 M186 M188``), and all four were
-killed.
+run again on their own once their tests existed, and all four were killed.
 
 .. list-table::
    :header-rows: 1
@@ -1109,9 +1397,9 @@ mutant, where it fails.
      - Killed by the new top-level test ``reset_in_apb_access``, which
        asserts ``i_rst_n`` in the access phase of an APB read.
 
-The eight open rows were run again one by one on the RTL with the width
-parameters of the engine datapath (``mutants.py run --all --only M48 M53
-M128 M129 M140 M141 M151 M174``, two at a time), and once more after the
+The eight open rows were run again on their own through their unit tests on
+the RTL with the width parameters of the engine datapath, two at a time, and
+once more after the
 per-unit configuration ports were merged. Each survived its unit tests both
 times, and the top stage was skipped because every row carries its reason.
 The times below are those of the second run.
@@ -1167,9 +1455,13 @@ decoder section does not catch it either.
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-``dv/mutants/equiv/equiv.py`` runs the proofs. Without arguments it runs
-those of the CI sample, which ``make mutants`` calls, and ``--all`` adds
-those of the campaign, which ``make mutants-all`` calls:
+``dv/mutants/equiv/equiv.py`` runs the proofs. Without arguments it runs the
+proof of every row that the table marks as proved, and ``--all`` adds the
+proofs of rows that it does not mark so (M129, proved only at the ports of
+fol_siso_ctrl). ``make mutants`` runs the same proofs row by row beside the
+tests, and ``make mutants-all`` calls ``equiv.py --all``. A proof whose row
+has left the table is named and not run. On the shared machine
+``equiv.py --all`` passed all 18 proofs in 351 s, one after the other.
 
 .. code-block:: text
 

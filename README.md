@@ -95,7 +95,7 @@ make ci PYTHON=build/venv/bin/python
 | `make formal` | the SymbiYosys proofs of the three correctness properties, by induction and bounded from reset |
 | `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores, with line, branch, toggle and user coverage counted |
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
-| `make mutants` | the 28 mutants of the CI sample against their unit tests (two rows on lines of the earlier fol_acq left the table with their lines), and the equivalence proofs of its survivors (see `dv/mutants/mutants.tsv`) |
+| `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line, branch and toggle figures per unit for both builds and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
 On the last full run of `.ci/run` on a clean clone with an empty HOME (88
@@ -104,7 +104,9 @@ at a load of 12 to 48), lint and elab passed for both builds, `make
 ram-report` passed, `make formal` passed 18 of 18 tasks, `make test` passed
 242 tests with 9 strict expected failures in 4,206 s, `make synth-lean`
 passed with 180,658 cells, `make mutants` killed 20 of the 28 mutants of the
-CI sample with 7 proved equivalent and 1 waived, and `make coverage` passed.
+first draw, which was all it ran then, with 7 proved equivalent and 1 waived,
+and `make coverage` passed. The whole-table `make mutants` has since been run
+on its own (see the results below), but not inside a full `.ci/run`.
 
 These targets run outside CI:
 
@@ -112,7 +114,7 @@ These targets run outside CI:
 |---|---|---|
 | `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
 | `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
-| `make mutants-all` | the whole mutant campaign (the CI sample and 158 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
+| `make mutants-all` | the staged mutant campaign over every row, the unit's tests first and a stated set of top-level tests for the survivors, which writes the first failing test and cocotb case of each kill into the table and prints the kill rate per unit | 62 minutes on 3 workers of a busy machine for the 161 rows closed by a test, then about 6 minutes of proofs |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
@@ -182,7 +184,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
-| CI sample of 28 mutants | every survivor explained | 20 killed, 7 proved equivalent, 1 waived | `make mutants` |
+| Whole mutant table, 186 rows, each killed row on its own recorded test | every row killed, proved equivalent or waived, at most two waived | 161 killed, 17 proved equivalent, 1 waived (M25), 7 not closed (the known issues below), fails. 34 minutes on 3 workers of a busy machine. The rows took 5,940 s together, about 12 minutes on 8 workers if shared evenly (not run with 8) | `make mutants` (run as `mutants.py run --jobs 3`) |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
@@ -309,13 +311,14 @@ meet the same budget when joined (`doc/layout.rst`).
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
-- Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
-  M141 are probably equivalent but not proved. M53 and M174 only move a cycle
-  that the specification does not state, and M128 changes the cycles of no
-  half that the budget tests run (`dv/mutants/mutants.tsv` gives each
-  reason). The front-end units were not drawn in the campaign. M25 stays
-  waived: it differs only if a held profile copy changes in mid-burst, which
-  fol_regs never allows, and no proof was made.
+- Mutants: 7 survivors of the campaign are not closed, so `make mutants`
+  fails on them. M48, M129, M140 and M141 are probably equivalent but not
+  proved. M53 and M174 only move a cycle that the specification does not
+  state, and M128 changes the cycles of no half that the budget tests run
+  (`dv/mutants/mutants.tsv` gives each reason). The front-end units were not
+  drawn in the campaign. M25 stays waived: it differs only if a held profile
+  copy changes in mid-burst, which fol_regs never allows, and no proof was
+  made.
 - The outer-half figures of the cycle table in the decoder section of the
   specification are below what the engine testbench counts: 420 against 421
   at K = 64, 550 against 552 at K = 80, 1,584 against 1,591 at K = 256 and
