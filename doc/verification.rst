@@ -853,10 +853,10 @@ The kill rate counts the first verdict of each row, before any test was added
 for a survivor. fol_axi_wr_arb and fol_top have no unit tests, so their
 first-stage kills are top-level tests counted in the unit-test column.
 
-Of the 24 survivors, 10 are proved equivalent, 7 are killed by tests added for
-them, and 7 are known issues with their reasons. No row of the campaign is
+Of the 24 survivors, 12 are proved equivalent, 7 are killed by tests added for
+them, and 5 are known issues with their reasons. No row of the campaign is
 waived. Counting the seven rows that the new tests kill, the tests kill 143
-of the 150 rows that are not proved equivalent. M71, M180, M186 and M188 were
+of the 148 rows that are not proved equivalent. M71, M180, M186 and M188 were
 run again on their own once their tests existed
 (``mutants.py run --all --only M71 M180 M186 M188``), and all four were
 killed.
@@ -1052,14 +1052,14 @@ mutant, where it fails.
        see below.
    * - M140
      - fol_siso_dp ``met_r``
-     - Known issue, not proved. Each recursion loads its metric set when
-       it starts, so the reset value is probably never read, but the
-       induction of depth 1 fails without invariants on which sets are
-       live, and none were written.
+     - Equivalent, proved (``dp_reset.sby``). A recursion starts from
+       fixed metrics, from the forward start loaded after each half start,
+       or from a set that a pass of the same half has written, so no step
+       reads the reset value.
    * - M141
      - fol_siso_dp ``cor_r``
-     - Known issue, not proved, for the same reason as M140. The
-       correction sets are loaded with the metric sets.
+     - Equivalent, proved (``dp_reset.sby``), for the same reason as M140.
+       The correction sets are loaded with the metric sets.
    * - M151
      - fol_siso_out ``ou3_a1_r``
      - Equivalent, proved. The register is reloaded in every cycle after
@@ -1143,11 +1143,11 @@ The times below are those of the second run.
    * - M140
      - ``dv/tests/siso``
      - 206 s
-     - survived, known issue
+     - survived, proved equivalent
    * - M141
      - ``dv/tests/siso``
      - 221 s
-     - survived, known issue
+     - survived, proved equivalent
    * - M151
      - ``dv/tests/siso``
      - 224 s
@@ -1272,6 +1272,46 @@ M50 turns the same test into ``>=`` on another line, and
 ``dv/mutants/equiv/m50.sby`` reads the guard with ``GUARD_STRICT`` defined,
 which proves that the count stays below 2,352.
 
+M140 and M141 drop the reset of the metric and correction sets of
+fol_siso_dp. Whether a set is read before it is loaded depends on the schedule
+of fol_siso_ctrl, which paired registers cannot express, so these two rows
+run the sby job ``dv/mutants/equiv/dp_reset.sby``. ``equiv.py`` writes the
+mutated file with its module renamed to ``fol_siso_dp_gate`` and passes its
+path in ``FOL_GATE``. The harness ``siso_dp_reset_fv`` drives the design and
+the mutant from one fol_siso_ctrl, which counts the completions of the
+design, and gives both copies the same buffer and forward-metric words as
+free inputs. This stands for two whole engines because the check compares
+every completion and every write enable at the ports of fol_siso_dp, and
+the address and data of every write whose enable is set, so the window
+memories of the two engines would get the same writes. The script cuts out
+the ACS units of both copies. Their outputs are free but equal whenever their
+inputs are, which holds for any combinational unit and keeps the adders away
+from the solver.
+
+The lemmas of the harness state where the sets of the two copies agree:
+
+* the forward set, in all states, from the first half start after reset on,
+  because every half start loads it;
+* the warm-up set once a warm-up pass of the half has issued its last step,
+  and the backward set once a backward pass has, counting a step still in
+  the pipeline that writes the whole set;
+* the set that every later step of a warm-up or backward pass reads, which
+  the step before it wrote in the previous cycle on the same lane, with the
+  beats of an outer step kept together down to the soft-output stages;
+* the window counts of fol_siso_ctrl, which show that no warm-up or backward
+  step is left when a half ends, so a half start never meets one.
+
+The soft-output data of the two copies must agree wherever its stage is
+valid, and every other register of fol_siso_dp and fol_siso_out must agree at
+all times. The unreset stage registers power up apart and are compared from
+the second cycle on. The job holds three assumptions: reset in the first
+cycle, a half start only while fol_siso_ctrl is idle, as that unit asserts,
+and a symbol count of at most 2,352, as the header check of fol_jobq
+enforces. A header of no symbols passes that check and wraps the last window
+index, so its half ends at once while a forward pass may go on, and the
+lemmas allow for it. The proof is a k-induction of depth 1 at the full widths.
+``equiv.py M140 M141`` took 217 s and 259 s on the shared 8-core machine.
+
 As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without
 its observer. The M22 and M50 inductions fail when their bound is lowered to 2,300.
@@ -1279,6 +1319,11 @@ Of the other campaign proofs, the M40 setup fails on M41, the M77 setup on
 M78, the M89 setup on M85, the M125 setup on M124, the M151 and M152 setups
 on M153 and the M176 setup on M175, six rows that the unit tests kill, and
 M47, M49, M77, M125, M151, M152 and M176 fail without their observers.
+The ``dp_reset.sby`` job fails with M137, M142 and M143 as the gate, three
+rows that the unit tests kill, and with a copy of M140 whose first warm-up
+step reads its set instead of starting from 0. With the port check alone, a
+bounded run of 20 cycles from reset finds the port difference of M142 in
+cycle 9.
 
 Waiver
 ~~~~~~

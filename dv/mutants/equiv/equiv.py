@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -20,6 +21,8 @@ BUILD = ROOT / "build" / "equiv"
 # An observer is a kept wire added to gold and gate alike. It drives nothing,
 # so it only adds its own equality to the induction hypothesis. A proof that
 # needs an invariant of the original design alone runs as an sby job instead.
+# An sby job with gate set compares the design against the mutated file, which
+# it reads from FOL_GATE with the module renamed to <module>_gate.
 PROOFS = {
     "M07": {
         "module": "fol_spill",
@@ -172,6 +175,16 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M140": {
+        "module": "fol_siso_dp",
+        "sby": "dp_reset.sby",
+        "gate": True,
+    },
+    "M141": {
+        "module": "fol_siso_dp",
+        "sby": "dp_reset.sby",
+        "gate": True,
+    },
     "M152": {
         "module": "fol_siso_out",
         "unmatched": ["ou4_last_r", "ou5_last_r", "ou6_last_r"],
@@ -257,6 +270,20 @@ def prepare(row, proof, work):
     (work / "proof.ys").write_text("\n".join(script) + "\n")
 
 
+def write_gate(row, proof, path):
+    """Write the row's file with the mutant applied and the module renamed."""
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    text, count = re.subn(rf"^module {proof['module']}$", f"module {proof['module']}_gate",
+                          "".join(lines), flags=re.M)
+    if count != 1:
+        raise SystemExit(f"equiv: {row['id']} has no module {proof['module']} to rename")
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(text)
+
+
 def prove(row):
     proof = PROOFS[row["id"]]
     work = BUILD / row["id"]
@@ -276,6 +303,10 @@ def prove(row):
     if "sby" in proof:
         shutil.rmtree(work, ignore_errors=True)
         work.parent.mkdir(parents=True, exist_ok=True)
+        if proof.get("gate"):
+            gate = BUILD / f"{row['id']}_gate" / f"{proof['module']}_gate.sv"
+            write_gate(row, proof, gate)
+            env["FOL_GATE"] = str(gate)
         command = ["sby", "-f", "-d", str(work), proof["sby"]]
         log = work / "logfile.txt"
         cwd = Path(__file__).resolve().parent

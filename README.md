@@ -181,7 +181,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
-| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
+| Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 12 proved equivalent, 5 listed below as known issues | `make mutants-all` |
 | CI sample of 28 mutants | every survivor explained | 20 killed, 7 proved equivalent, 1 waived | `make mutants` |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
@@ -309,8 +309,8 @@ meet the same budget when joined (`doc/layout.rst`).
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
-- Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
-  M141 are probably equivalent but not proved. M53 and M174 only move a cycle
+- Mutants: 5 survivors of the campaign are not closed. M48 and M129 are
+  probably equivalent but not proved. M53 and M174 only move a cycle
   that the specification does not state, and M128 changes the cycles of no
   half that the budget tests run (`dv/mutants/mutants.tsv` gives each
   reason). The front-end units were not drawn in the campaign. M25 stays
