@@ -1305,12 +1305,12 @@ The soft-output data of the two copies must agree wherever its stage is
 valid, and every other register of fol_siso_dp and fol_siso_out must agree at
 all times. The unreset stage registers power up apart and are compared from
 the second cycle on. The job holds three assumptions: reset in the first
-cycle, a half start only while fol_siso_ctrl is idle, as that unit asserts,
-and a symbol count of at most 2,352, as the header check of fol_jobq
-enforces. A header of no symbols passes that check and wraps the last window
-index, so its half ends at once while a forward pass may go on, and the
-lemmas allow for it. The proof is a k-induction of depth 1 at the full widths.
-``equiv.py M140 M141`` took 217 s and 259 s on the shared 8-core machine.
+cycle, a half start outside reset only while fol_siso_ctrl is idle, as that
+unit asserts, and a symbol count of at most 2,352, as the header check of
+fol_jobq enforces. A header of no symbols passes that check and wraps the
+last window index, so its half ends at once while a forward pass may go on,
+and the lemmas allow for it. The proof is a k-induction of depth 1 at the full widths.
+``equiv.py M140 M141`` took 215 s and 216 s on the shared 8-core machine.
 
 As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without

@@ -153,12 +153,13 @@ module siso_dp_reset_fv
   end
 
   // Start a half only while fol_siso_ctrl is idle, as it asserts, and
-  // take only symbol counts that the header check of fol_jobq lets through
+  // take only symbol counts that the header check of fol_jobq lets through.
+  // A half start in reset changes nothing, so it is left free.
   always_comb begin
     if (!armed) begin
       assume (!i_rst_n);
     end
-    if (i_half_start) begin
+    if (i_half_start && i_rst_n) begin
       assume (u_ctrl.state_r == HALF_IDLE);
     end
     assume (i_job.num_syms <= SYM_W'(MAX_SYMS));
