@@ -63,6 +63,7 @@ UNIT_TESTS = {
     "fol_regs": ["dv/tests/regs/test_regs_unit.py"],
     "fol_fifo": ["dv/tests/lib", "dv/tests/ingress"],
     "fol_div": ["dv/tests/mf/test_div.py"],
+    "fol_cordic": ["dv/tests/acq"],
     "fol_ram_sp": ["dv/tests/ingress", "dv/tests/spill", "dv/tests/jobq"],
     "fol_ram_1r1w": ["dv/tests/jobq", "dv/tests/ilv", "dv/tests/siso"],
     "fol_axi_wr_arb": [],
@@ -78,8 +79,27 @@ TOP_MEMORY = [
     TOP + "test_top.py::test_top[spill_slverr]",
     TOP + "test_axi_errors.py::test_axi_errors[axi_error_responses]",
 ]
+TOP_AWGN = TOP + "test_frontend.py::test_frontend[interleaved_awgn]"
+TOP_ACQUISITION = [
+    TOP_INTERLEAVED,
+    TOP_AWGN,
+    TOP + "test_frontend.py::test_frontend[false_alarm]",
+    TOP + "test_acquisition.py::test_acquisition[guard_range_edges]",
+    TOP + "test_acquisition.py::test_acquisition[false_candidate_near]",
+    TOP + "test_link_top.py::test_link_top[acquisition_edges]",
+]
 TOP_TESTS = {
     "fol_ingress": [TOP_INTERLEAVED, TOP + "test_resets.py::test_resets[channel_reset_in_burst]"],
+    "fol_acq": TOP_ACQUISITION,
+    "fol_cordic": TOP_ACQUISITION,
+    "fol_sync": [
+        TOP_INTERLEAVED,
+        TOP_AWGN,
+        TOP + "test_link_top.py::test_link_top[acquisition_edges]",
+        TOP + "test_link_top.py::test_link_top[doppler_rate_max]",
+    ],
+    "fol_fade": [TOP_INTERLEAVED, TOP_AWGN, TOP + "test_link_top.py::test_link_top[clarke_faded]"],
+    "fol_mf": [TOP_INTERLEAVED, TOP_AWGN, TOP + "test_frontend.py::test_frontend[llr_saturation]"],
     "fol_spill": TOP_MEMORY,
     "fol_jobq": TOP_DATA + [TOP + "test_resets.py::test_resets[channel_reset_in_decoder]"],
     "fol_siso": TOP_DATA,
