@@ -185,6 +185,12 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M219": {
+        "module": "fol_sync",
+        "unmatched": [],
+        "observers": [],
+        "seq": 1,
+    },
 }
 
 
