@@ -191,6 +191,21 @@ PROOFS = {
         "observers": [],
         "seq": 1,
     },
+    "M224": {
+        "module": "fol_sync",
+        "unmatched": [],
+        "observers": [],
+        "seq": 1,
+    },
+    "M232": {
+        "module": "fol_fade",
+        "unmatched": ["run_r", "tok_out"],
+        "observers": [
+            "(* keep *) logic run_live;",
+            "assign run_live = (cyc_r != CYC_LAST) && (cyc_r != '0) && run_r;",
+        ],
+        "seq": 1,
+    },
 }
 
 
