@@ -206,6 +206,10 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M225": {
+        "module": "fol_sync",
+        "sby": "m225.sby",
+    },
 }
 
 
