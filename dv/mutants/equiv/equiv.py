@@ -210,6 +210,15 @@ PROOFS = {
         "module": "fol_sync",
         "sby": "m225.sby",
     },
+    "M199": {
+        "module": "fol_acq",
+        "unmatched": ["floor_warm_r", "floor_in_sight"],
+        "observers": [
+            "(* keep *) logic floor_warm_live;",
+            "assign floor_warm_live = (cyc_r != CYC_LAST) && (cyc_r != '0) && floor_warm_r;",
+        ],
+        "seq": 1,
+    },
 }
 
 
