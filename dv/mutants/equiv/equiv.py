@@ -219,6 +219,26 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M203": {
+        "module": "fol_acq",
+        "unmatched": ["noise_new_r", "tok_next", "o_tok"],
+        "observers": [
+            "(* keep *) logic [ACQ_NOISE_W-1:0] noise_new_live;",
+            "assign noise_new_live = (run_r && cyc_r > CYC_STRONG_DIFF) ? noise_new_r : '0;",
+            "(* keep *) fe_tok_t tok_live;",
+            "assign tok_live = (cyc_r == CYC_LAST) ? o_tok : '0;",
+        ],
+        "seq": 1,
+    },
+    "M254": {
+        "module": "fol_mf",
+        "unmatched": ["vfy_new_r", "verify_ok", "verify_fail", "tok_out"],
+        "observers": [
+            "(* keep *) logic signed [MF_VFY_W-1:0] vfy_new_live;",
+            "assign vfy_new_live = (cyc_r > MF_CYC_INV && cyc_r <= MF_CYC_OUT) ? vfy_new_r : '0;",
+        ],
+        "seq": 2,
+    },
 }
 
 

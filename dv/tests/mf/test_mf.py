@@ -4,6 +4,7 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import stage_unit as su
 from common import runner
@@ -267,6 +268,53 @@ async def mf_verify_limits(dut):
         dut._log.info("%s from %d: verify pass %d, fail %d, false alarms %d", name, vfy,
                       sum(t.verify_pass for t in outputs), sum(t.verify_fail for t in outputs),
                       drv.false_alarms - before)
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def mf_false_alarm_reset(dut):
+    """A reset that starts in the cycle of a false-alarm pulse ends the pulse, so it counts once."""
+    cfg = su.make_config(PROFILE)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(78)
+    slots = su.slot_groups(su.noise_interpolants(rng, 60), rng)
+
+    # Find the slot that fails verification in the model
+    rec = su.detection_record(seq=9)
+    for fail_at, group in enumerate(slots):
+        want = fe.mf_step(su.interp_token(group, rec), cfg)
+        if want.verify_fail:
+            break
+        rec = want.rec
+    else:
+        raise AssertionError("stimulus: the model passes verification on noise")
+    outputs, rec = await run_burst(drv, cfg, slots[:fail_at], su.detection_record(seq=9), label="noise")
+    assert not any(t.verify_fail for t in outputs), "verify_fail before the model's slot"
+
+    # Start the failing slot and wait for the pulse
+    dut.i_tok.value = fe.pack_token(su.interp_token(slots[fail_at], rec))
+    dut.i_slot.value = 1
+    await RisingEdge(dut.i_clk)
+    dut.i_slot.value = 0
+    for cycle in range(su.SLOT_CYCLES):
+        await FallingEdge(dut.i_clk)
+        if int(dut.o_evt_false_alarm.value):
+            break
+    else:
+        raise AssertionError(f"no false-alarm pulse in slot {fail_at}")
+    dut._log.info("false-alarm pulse %d cycles into slot %d, reset starts at the next edge", cycle + 1, fail_at)
+
+    # Hold reset from the next edge and watch the pulse
+    dut.i_rst_n.value = 0
+    high_in_reset = 0
+    for _ in range(4):
+        await FallingEdge(dut.i_clk)
+        high_in_reset += int(dut.o_evt_false_alarm.value)
+    dut.i_rst_n.value = 1
+    await ClockCycles(dut.i_clk, su.SLOT_CYCLES)
+    dut._log.info("false-alarm output high in %d reset cycles, %d pulses counted", high_in_reset, drv.false_alarms)
+    assert high_in_reset == 0, f"false-alarm output high in {high_in_reset} cycles of reset"
+    assert drv.false_alarms == 1, f"{drv.false_alarms} false-alarm pulses counted, expected 1"
 
 
 def test_mf():
