@@ -239,6 +239,15 @@ PROOFS = {
         ],
         "seq": 2,
     },
+    "M214": {
+        "module": "fol_acq",
+        "unmatched": ["metric_level_r"],
+        "observers": [
+            "(* keep *) logic [ACQ_METRIC_W+SQ_W-1:0] metric_level_live;",
+            "assign metric_level_live = (cyc_r > CYC_TEST && cyc_r != CYC_LAST) ? metric_level_r : '0;",
+        ],
+        "seq": 1,
+    },
 }
 
 
