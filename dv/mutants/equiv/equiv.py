@@ -248,6 +248,15 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M217": {
+        "module": "fol_acq",
+        "unmatched": ["u_vertex_timing.step_r", "u_vertex_freq.step_r"],
+        "observers": [
+            "(* keep *) logic [STEP_W-1:0] step_live;",
+            "assign step_live = busy_r ? step_r : '0;",
+        ],
+        "seq": 1,
+    },
 }
 
 

@@ -270,6 +270,42 @@ async def mf_verify_limits(dut):
                       drv.false_alarms - before)
 
 
+def model_verify_sum(cfg, slots, rec):
+    """Verification sum of the model on the token that decides, and whether it passed."""
+    for group in slots:
+        want = fe.mf_step(su.interp_token(group, rec), cfg)
+        if want.verify_pass or want.verify_fail:
+            return fe.rec_common(want.rec)["vfy"], bool(want.verify_pass)
+        rec = want.rec
+    raise AssertionError("stimulus: no verification in the slots")
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def mf_verify_zero_sum(dut):
+    """A verification sum that ends at exactly 0 fails, because a pass needs vfy > 0."""
+    cfg = su.make_config(PROFILE, llr_scale_max=96)
+    drv = su.SlotDriver(dut, cfg)
+    await drv.start()
+    rng = np.random.default_rng(53)
+    burst = tx.random_burst(rng, PROFILE)
+    slots = su.slot_groups(su.burst_interpolants(burst, rng, esn0_db=30.0), rng)[:60]
+
+    # Enter the record with the negated sum of the clean lead
+    clean_sum, passed = model_verify_sum(cfg, slots, su.detection_record(seq=6))
+    assert passed and 0 < clean_sum < 2048, f"stimulus: clean lead sums to {clean_sum}"
+    rec = su.detection_record(seq=6, vfy=-clean_sum)
+    final_sum, passed = model_verify_sum(cfg, slots, rec)
+    assert final_sum == 0 and not passed, f"stimulus: model ends at {final_sum}, pass {passed}"
+    dut._log.info("clean lead sums to %d, record entered with vfy %d", clean_sum, -clean_sum)
+
+    # Compare every token and check the failure
+    outputs, rec = await run_burst(drv, cfg, slots, rec, label="zero sum")
+    fails = [n for n, t in enumerate(outputs) if t.verify_fail]
+    assert len(fails) == 1 and not any(t.verify_pass for t in outputs), f"verify_fail in slots {fails}"
+    assert drv.false_alarms == 1, f"{drv.false_alarms} false-alarm pulses"
+    assert not any(t.sym_valid for t in outputs), "symbols output after a failed verification"
+
+
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def mf_false_alarm_reset(dut):
     """A reset that starts in the cycle of a false-alarm pulse ends the pulse, so it counts once."""
