@@ -257,6 +257,10 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M227": {
+        "module": "fol_sync",
+        "sby": "m227.sby",
+    },
 }
 
 

@@ -1,0 +1,19 @@
+# Farrow coefficient load of fol_sync
+
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS fol_pkg.sv fol_acq_pkg.sv fol_sync_pkg.sv fol_sync.sv m227_load.sv --top fol_sync
+prep -top fol_sync
+
+[files]
+../../../rtl/fol_pkg.sv
+../../../rtl/fol_acq_pkg.sv
+../../../rtl/fol_sync_pkg.sv
+../../../rtl/fol_sync.sv
+m227_load.sv
