@@ -579,8 +579,9 @@ the product. The table holds two sets:
 
 * the CI sample, M01 to M31 (``in_ci`` is ``yes``), which ``make mutants``
   runs in CI against the unit tests;
-* the campaign, M32 onwards, drawn from every RTL file outside the front end,
-  which ``make mutants-all`` runs outside CI together with the sample.
+* the campaign, which ``make mutants-all`` runs outside CI together with the
+  sample. M32 to M191 were drawn from every RTL file outside the front end,
+  and M192 to M264 from the front-end units once their RTL was settled.
 
 Drawing the lines
 ~~~~~~~~~~~~~~~~~
@@ -672,10 +673,9 @@ committed before any of its rows was run.
      - 2 each
 
 The front-end units fol_acq, fol_sync, fol_fade and fol_mf, and fol_cordic,
-which only fol_acq instantiates, are not in this draw because their RTL is
-being reworked. They will get a later draw with ``--units`` that only adds
-rows, once their lines are settled. Until then their only mutants are those
-of the CI sample.
+which only fol_acq instantiates, were left out of this draw while their RTL
+was reworked. They were drawn later with ``--units`` (see Front-end
+campaign).
 
 A row leaves the table only if it does not build or its line is gone, and it
 is then moved to ``dv/mutants/removed.tsv`` with the reason. Later draws only
@@ -715,11 +715,24 @@ each with ``pytest -x`` so that the first failure ends it:
      - ``interleaved_channels``, ``channel_reset_in_burst``
    * - fol_fifo, fol_ram_sp
      - ``interleaved_channels``
+   * - fol_acq, fol_cordic
+     - ``interleaved_channels``, ``interleaved_awgn``, ``false_alarm``,
+       ``guard_range_edges``, ``false_candidate_near``, ``acquisition_edges``
+   * - fol_sync
+     - ``interleaved_channels``, ``interleaved_awgn``, ``acquisition_edges``,
+       ``doppler_rate_max``
+   * - fol_fade
+     - ``interleaved_channels``, ``interleaved_awgn``, ``clarke_faded``
+   * - fol_mf
+     - ``interleaved_channels``, ``interleaved_awgn``, ``llr_saturation``
 
 fol_axi_wr_arb and fol_top have no unit tests, so their first stage is the
 fol_spill set, with ``channel_reset_in_decoder`` added for fol_top. fol_div is
 used only by front-end units, so its mutants run against
-``dv/tests/mf/test_div.py`` alone.
+``dv/tests/mf/test_div.py`` alone. The first stage of fol_cordic is
+``dv/tests/acq``. The top-level tests of the front-end units leave out the
+cases that are strict expected failures, because a mutant that turns one of
+them into a pass would count as a kill.
 
 A mutant is killed when a test fails after its build finished, whether by a
 wrong value, an assertion or the cycle watchdog of the testbench. A build
@@ -1222,6 +1235,169 @@ so the campaign figures above count them once, with that verdict.
      - Killed by ``dv/tests/siso`` (120 s). ``k64_no_pilots`` sees an LLR
        read beyond the burst.
 
+Front-end campaign
+~~~~~~~~~~~~~~~~~~
+
+Once the RTL of fol_acq, fol_sync, fol_fade and fol_mf was settled, their
+lines and those of fol_cordic were drawn at the density of the first campaign,
+160 rows over 2,559 lines of logic. The five units hold 1,173 lines of logic,
+which gives 73 rows, M192 to M264. The draw was committed before any of its
+rows was run.
+
+.. code-block:: text
+
+   python3 dv/mutants/mutants.py draw --units fol_acq fol_sync fol_fade fol_mf fol_cordic \
+       --count 73 --seed campaign-2
+
+The rows were run with ``mutants.py run --all --top --only M192 ... M264
+--jobs 3``, three at a time on the shared 8-core machine. The run took
+43 minutes. All 73 rows built, and none ran into the wall-clock limit. The
+unit tests killed 60 of them, the top-level tests killed none, and 13 survived
+both stages, a kill rate of 82.2 %. The ``test`` column of every killed row
+names the pytest node that failed first, which is the only test that the row
+needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Unit
+     - Lines of logic
+     - Rows
+     - Killed by unit tests
+     - Killed by top-level tests
+     - Survived
+     - Kill rate
+   * - fol_acq
+     - 408
+     - 26
+     - 22
+     - 0
+     - 4
+     - 85 %
+   * - fol_mf
+     - 302
+     - 19
+     - 16
+     - 0
+     - 3
+     - 84 %
+   * - fol_sync
+     - 213
+     - 13
+     - 9
+     - 0
+     - 4
+     - 69 %
+   * - fol_fade
+     - 198
+     - 12
+     - 11
+     - 0
+     - 1
+     - 92 %
+   * - fol_cordic
+     - 52
+     - 3
+     - 2
+     - 0
+     - 1
+     - 67 %
+   * - All front-end rows
+     - 1,173
+     - 73
+     - 60
+     - 0
+     - 13
+     - 82 %
+
+A killed row took 20 to 110 s (40 s in the median, 2,689 s for all 60),
+which is mostly the build of its unit. A survivor took 186 to 493 s, because
+its second stage builds the full top level and runs up to six top-level
+tests.
+
+Every survivor is closed: 10 are proved equivalent and 3 are killed by unit
+tests added for them. No row is waived or left as a known issue. Each new
+test passes on the design and fails on its mutant, and the three rows were
+run again with ``mutants.py run --all --only M257 M260 M263``, where all
+three were killed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Row
+     - Unit and signal
+     - Outcome
+   * - M199
+     - fol_acq ``floor_warm_r``
+     - Equivalent, proved. The reset value is dropped, but the flag is
+       loaded in cycle 0 of every slot and read only in a later cycle of it,
+       and a reset starts the cycle count at ``CYC_LAST``.
+   * - M203
+     - fol_acq ``noise_new_r``
+     - Equivalent, proved, with ``o_tok`` compared in ``CYC_LAST``. Without
+       its reset the estimate can show in ``o_tok`` in cycles 1 to 3 of the
+       first slot, before ``CYC_STRONG_DIFF`` reloads it. fol_sync loads
+       ``o_tok`` only with a slot, and fol_acq asserts that a slot starts
+       only in ``CYC_LAST``.
+   * - M214
+     - fol_acq ``metric_level_r``
+     - Equivalent, proved. The product is loaded in ``CYC_TEST`` and read
+       only in ``CYC_CROSS``, so its reset value is never read.
+   * - M217
+     - fol_acq_vertex ``step_r``
+     - Equivalent, proved on fol_acq. The step count is read only while
+       ``busy_r`` is set, and every start clears it.
+   * - M219
+     - fol_sync ``pos_sum < 0``
+     - Equivalent, proved. A sum of exactly 0 clears the position in both
+       branches.
+   * - M224
+     - fol_sync ``drot_round``
+     - Equivalent, proved. A shifted value of exactly 511 rounds to 511 in
+       both branches.
+   * - M225
+     - fol_sync ``d_r``
+     - Equivalent, proved (``m225.sby``). The mutant loads the derotated
+       sample in every cycle instead of ``CYC_ROUND`` only, and outside
+       ``CYC_ROUND`` the register already holds the rounded products.
+   * - M227
+     - fol_sync ``a3_re_r``
+     - Equivalent, proved (``m227.sby``). The Horner steps take the cubic
+       coefficient only after its first load since reset, so its reset value
+       is never used.
+   * - M232
+     - fol_fade ``run_r``
+     - Equivalent, proved. A reset value of 1 is replaced in cycle 0 of the
+       first slot, before ``CYC_OUT`` stores the token that reads it.
+   * - M254
+     - fol_mf ``vfy_new_r``
+     - Equivalent, proved by an induction of depth 2. The mutant loads the
+       sum in every cycle, but its inputs hold still from ``MF_CYC_INV`` to
+       ``MF_CYC_OUT``, the only cycle that reads it.
+   * - M257
+     - fol_mf ``verify_ok``
+     - Killed by the new unit test ``mf_verify_zero_sum``. The record enters
+       verification with ``vfy`` set to minus the model's sum over a clean
+       lead, so the sum ends at exactly 0. The specification passes a
+       detection only when vfy > 0 (section Verification and burst end),
+       and the mutant passes it.
+   * - M260
+     - fol_mf ``false_alarm_r``
+     - Killed by the new unit test ``mf_false_alarm_reset``. Reset is
+       asserted in the cycle of a false-alarm pulse. Every register returns
+       to its reset value, so the pulse ends and counts once. Without the
+       reset of the flag the mutant holds the pulse through reset, and five
+       pulses are counted.
+   * - M263
+     - fol_cordic ``i_x < 0``
+     - Killed by the new unit test ``dv/tests/acq/test_cordic.py``, which
+       compares the angle of fol_cordic with the model's ``cordic_angle``
+       for points on both axes, the range ends and random vectors. With
+       x = 0 the mutant folds the vector over and ends a few units off, for
+       example −16,385 for (0, −32,768) where the model gives −16,383.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1299,6 +1475,26 @@ nothing, so it only adds its own equality to the induction hypothesis.
    * - M176
      - ``op_ch_r``
      - ``op_ch_live``, the channel while a ring operation runs
+   * - M199
+     - ``floor_warm_r``, ``floor_in_sight``
+     - ``floor_warm_live``, the flag outside cycle 0 and ``CYC_LAST``
+   * - M203
+     - ``noise_new_r``, ``tok_next``, ``o_tok``
+     - ``noise_new_live``, the estimate after ``CYC_STRONG_DIFF`` of a
+       running slot, and ``tok_live``, the output token in ``CYC_LAST``
+   * - M214
+     - ``metric_level_r``
+     - ``metric_level_live``, the product after ``CYC_TEST`` and before
+       ``CYC_LAST``
+   * - M217
+     - ``step_r`` of both vertex instances
+     - ``step_live``, the count while a division runs
+   * - M232
+     - ``run_r``, ``tok_out``
+     - ``run_live``, the flag outside cycle 0 and ``CYC_LAST``
+   * - M254
+     - ``vfy_new_r``, ``verify_ok``, ``verify_fail``, ``tok_out``
+     - ``vfy_new_live``, the sum after ``MF_CYC_INV`` up to ``MF_CYC_OUT``
 
 M07, M14, M17, M24 and M89 need no observer. M125 and M129 leave an output
 unpaired, and the observer compares that output whenever its reader takes
@@ -1328,6 +1524,30 @@ sits in a branch that needs the opposite, so the two designs never differ.
 M50 turns the same test into ``>=`` on another line, and
 ``dv/mutants/equiv/m50.sby`` reads the guard with ``GUARD_STRICT`` defined,
 which proves that the count stays below 2,352.
+
+M219 and M224 need no observer. M203 leaves ``o_tok`` unpaired, and its
+observer compares the token only in ``CYC_LAST``, because fol_sync loads it
+only with a slot and fol_acq asserts that a slot starts only there. The proof
+therefore holds for fol_acq as fol_top connects it, where every front-end unit
+takes the same slot, and not for a reader that samples ``o_tok`` in another
+cycle. M254 runs ``equiv_induct`` with depth 2, because an extra load writes
+the value held only if the inputs of the sum were also still one cycle
+earlier.
+
+M225 and M227 are proved on fol_sync alone, in the same way as M22.
+``dv/mutants/equiv/m225.sby`` binds ``sync_round_hold`` into fol_sync. It
+assumes that a slot starts only in ``CYC_LAST``, which fol_sync asserts, and
+proves by k-induction of depth 3 that outside ``CYC_ROUND`` the register
+``d_r`` equals the rounded products. The mutant loads ``d_r`` with those
+products in every cycle, so each extra load writes the value already held and
+the two designs never differ. ``dv/mutants/equiv/m227.sby`` binds
+``sync_coef_load``, which marks the first load of the Farrow coefficients
+after each reset and proves by k-induction of depth 8 that the Horner steps
+select the cubic coefficient only after it. ``a3_re_r`` is read only by that
+selection, so its reset value never reaches another register. M227 was first
+set up for ``equiv_induct``, but the selection gives the Horner multipliers of
+the two copies different inputs, so they cannot be cut as one, and the
+induction over the two multipliers did not finish in 14 minutes.
 
 As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without

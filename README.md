@@ -114,7 +114,7 @@ These targets run outside CI:
 |---|---|---|
 | `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
 | `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
-| `make mutants-all` | the whole mutant campaign (the CI sample and 160 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
+| `make mutants-all` | the whole mutant campaign (the CI sample and 233 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
@@ -184,6 +184,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 1 more (M174) by the unit tests since the RAM wrappers scramble stale read data, 10 proved equivalent, 6 listed below as known issues | `make mutants-all` |
+| Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
 | CI sample of 29 mutants | every survivor explained | 20 killed, 8 proved equivalent, 1 waived | `make mutants` |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
@@ -268,8 +269,7 @@ meet the same budget when joined (`doc/layout.rst`).
   but the last eight, and the fading case uses seed 42, because on seed 41
   the faded lead of the fd·T = 0.01 burst fails verification. Coverage of
   the front-end units was measured on their unit tests and
-  `test_frontend.py`, not on a whole `make test`, and their mutants were not
-  run on the new RTL.
+  `test_frontend.py`, not on a whole `make test`.
 - The synchronization loss misses its target by far. Its sweep was stopped
   for time with the bit error rate still well above 1e-4, at 1.9e-3 at
   5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
@@ -311,12 +311,13 @@ meet the same budget when joined (`doc/layout.rst`).
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
-- Mutants: 4 survivors of the campaign are not closed. M129, M140 and M141
-  are probably equivalent but not proved, and M128 changes the cycles of no
-  half that the budget tests run (`dv/mutants/mutants.tsv` gives each
-  reason). The front-end units were not drawn in the campaign. M25 stays
-  waived: it differs only if a held profile copy changes in mid-burst, which
-  fol_regs never allows, and no proof was made.
+- Mutants: 4 survivors of the campaign outside the front end are not
+  closed. M129, M140 and M141 are probably equivalent but not proved, and
+  M128 changes the cycles of no half that the budget tests run
+  (`dv/mutants/mutants.tsv` gives each reason). Every survivor of the
+  front-end campaign (M192 to M264) is closed. M25 stays waived: it differs
+  only if a held profile copy changes in mid-burst, which fol_regs never
+  allows, and no proof was made.
 - The outer-half figures of the cycle table in the decoder section of the
   specification are below what the engine testbench counts: 420 against 421
   at K = 64, 550 against 552 at K = 80, 1,584 against 1,591 at K = 256 and
