@@ -1,8 +1,8 @@
 // Derotated sample hold of fol_sync
 
 module sync_round_hold #(
-    parameter int                   CYC_W     = 5,
-    parameter int                   DROT_W    = 10,
+    parameter int               CYC_W     = 5,
+    parameter int               DROT_W    = 10,
     parameter logic [CYC_W-1:0] CYC_ROUND = '0,
     parameter logic [CYC_W-1:0] CYC_LAST  = '0
 ) (
