@@ -1549,6 +1549,15 @@ set up for ``equiv_induct``, but the selection gives the Horner multipliers of
 the two copies different inputs, so they cannot be cut as one, and the
 induction over the two multipliers did not finish in 14 minutes.
 
+The front-end proofs were checked in the same way. The M219 setup fails on
+M218, the M232 setup on M233, the M199 setup on M201, the M203 setup on M204,
+the M214 setup on M216 and the M254 setup on M255, six rows that the unit
+tests kill. M254 fails with depth 1, and M199, M214, M217 and M232 fail
+without their observers. M203 passes without its observers, because
+``o_tok`` is then compared nowhere, so only ``tok_live`` makes its proof cover
+the output. ``m225.sby`` fails without its slot assumption, and ``m227.sby``
+fails with the coefficient load placed in cycle 6.
+
 As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without
 its observer. The M22 and M50 inductions fail when their bound is lowered to 2,300.
