@@ -1320,7 +1320,9 @@ Every survivor is closed: 10 are proved equivalent and 3 are killed by unit
 tests added for them. No row is waived or left as a known issue. Each new
 test passes on the design and fails on its mutant, and the three rows were
 run again with ``mutants.py run --all --only M257 M260 M263``, where all
-three were killed.
+three were killed, in 20 to 49 s each. The ten proofs, run one after another
+with ``equiv.py M199 M203 M214 M217 M219 M224 M225 M227 M232 M254``, took 8
+to 143 s each and 636 s together.
 
 .. list-table::
    :header-rows: 1
