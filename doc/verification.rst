@@ -1316,6 +1316,11 @@ which is mostly the build of its unit. A survivor took 186 to 493 s, because
 its second stage builds the full top level and runs up to six top-level
 tests.
 
+The 60 killed rows were then run again against the single test in their own
+``test`` column (``mutants.py run --all --only`` with the 60 ids, three at a
+time). Every one was killed again, in 20 to 68 s each, 35 s in the median and
+2,127 s together, which took 12 minutes of wall-clock time.
+
 Every survivor is closed: 10 are proved equivalent and 3 are killed by unit
 tests added for them. No row is waived or left as a known issue. Each new
 test passes on the design and fails on its mutant, and the three rows were
