@@ -1554,7 +1554,7 @@ select the cubic coefficient only after it. ``a3_re_r`` is read only by that
 selection, so its reset value never reaches another register. M227 was first
 set up for ``equiv_induct``, but the selection gives the Horner multipliers of
 the two copies different inputs, so they cannot be cut as one, and the
-induction over the two multipliers did not finish in 14 minutes.
+induction over the two multipliers was stopped unfinished after 4,000 s.
 
 The front-end proofs were checked in the same way. The M219 setup fails on
 M218, the M232 setup on M233, the M199 setup on M201, the M203 setup on M204,
