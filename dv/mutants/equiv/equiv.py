@@ -198,6 +198,82 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M219": {
+        "module": "fol_sync",
+        "unmatched": [],
+        "observers": [],
+        "seq": 1,
+    },
+    "M224": {
+        "module": "fol_sync",
+        "unmatched": [],
+        "observers": [],
+        "seq": 1,
+    },
+    "M232": {
+        "module": "fol_fade",
+        "unmatched": ["run_r", "tok_out"],
+        "observers": [
+            "(* keep *) logic run_live;",
+            "assign run_live = (cyc_r != CYC_LAST) && (cyc_r != '0) && run_r;",
+        ],
+        "seq": 1,
+    },
+    "M225": {
+        "module": "fol_sync",
+        "sby": "m225.sby",
+    },
+    "M199": {
+        "module": "fol_acq",
+        "unmatched": ["floor_warm_r", "floor_in_sight"],
+        "observers": [
+            "(* keep *) logic floor_warm_live;",
+            "assign floor_warm_live = (cyc_r != CYC_LAST) && (cyc_r != '0) && floor_warm_r;",
+        ],
+        "seq": 1,
+    },
+    "M203": {
+        "module": "fol_acq",
+        "unmatched": ["noise_new_r", "tok_next", "o_tok"],
+        "observers": [
+            "(* keep *) logic [ACQ_NOISE_W-1:0] noise_new_live;",
+            "assign noise_new_live = (run_r && cyc_r > CYC_STRONG_DIFF) ? noise_new_r : '0;",
+            "(* keep *) fe_tok_t tok_live;",
+            "assign tok_live = (cyc_r == CYC_LAST) ? o_tok : '0;",
+        ],
+        "seq": 1,
+    },
+    "M254": {
+        "module": "fol_mf",
+        "unmatched": ["vfy_new_r", "verify_ok", "verify_fail", "tok_out"],
+        "observers": [
+            "(* keep *) logic signed [MF_VFY_W-1:0] vfy_new_live;",
+            "assign vfy_new_live = (cyc_r > MF_CYC_INV && cyc_r <= MF_CYC_OUT) ? vfy_new_r : '0;",
+        ],
+        "seq": 2,
+    },
+    "M214": {
+        "module": "fol_acq",
+        "unmatched": ["metric_level_r"],
+        "observers": [
+            "(* keep *) logic [ACQ_METRIC_W+SQ_W-1:0] metric_level_live;",
+            "assign metric_level_live = (cyc_r > CYC_TEST && cyc_r != CYC_LAST) ? metric_level_r : '0;",
+        ],
+        "seq": 1,
+    },
+    "M217": {
+        "module": "fol_acq",
+        "unmatched": ["u_vertex_timing.step_r", "u_vertex_freq.step_r"],
+        "observers": [
+            "(* keep *) logic [STEP_W-1:0] step_live;",
+            "assign step_live = busy_r ? step_r : '0;",
+        ],
+        "seq": 1,
+    },
+    "M227": {
+        "module": "fol_sync",
+        "sby": "m227.sby",
+    },
 }
 
 

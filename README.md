@@ -185,6 +185,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 1 more (M174) by the unit tests since the RAM wrappers scramble stale read data, 10 proved equivalent, 6 listed below as known issues | `make mutants-all` |
 | Whole mutant table, 186 rows, each killed row on its own recorded test | every row killed, proved equivalent or waived, at most two waived | 161 killed, 17 proved equivalent, 1 waived (M25), 7 not closed (the known issues below), fails. 34 minutes on 3 workers of a busy machine. The rows took 5,940 s together, about 12 minutes on 8 workers if shared evenly (not run with 8) | `make mutants` (run as `mutants.py run --jobs 3`) |
+| Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
@@ -268,8 +269,7 @@ meet the same budget when joined (`doc/layout.rst`).
   but the last eight, and the fading case uses seed 42, because on seed 41
   the faded lead of the fd·T = 0.01 burst fails verification. Coverage of
   the front-end units was measured on their unit tests and
-  `test_frontend.py`, not on a whole `make test`, and their mutants were not
-  run on the new RTL.
+  `test_frontend.py`, not on a whole `make test`.
 - The synchronization loss misses its target by far. Its sweep was stopped
   for time with the bit error rate still well above 1e-4, at 1.9e-3 at
   5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
@@ -311,12 +311,13 @@ meet the same budget when joined (`doc/layout.rst`).
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
-- Mutants: 4 survivors of the campaign are not closed. M129, M140 and M141
-  are probably equivalent but not proved, and M128 changes the cycles of no
-  half that the budget tests run (`dv/mutants/mutants.tsv` gives each
-  reason). The front-end units were not drawn in the campaign. M25 stays
-  waived: it differs only if a held profile copy changes in mid-burst, which
-  fol_regs never allows, and no proof was made.
+- Mutants: 4 survivors of the campaign outside the front end are not
+  closed. M129, M140 and M141 are probably equivalent but not proved, and
+  M128 changes the cycles of no half that the budget tests run
+  (`dv/mutants/mutants.tsv` gives each reason). Every survivor of the
+  front-end campaign (M192 to M264) is closed. M25 stays waived: it differs
+  only if a held profile copy changes in mid-burst, which fol_regs never
+  allows, and no proof was made.
 - Completion of every job is proved in parts. The job queue is proved at a
   depth of 4 (full queue and abort of a full queue included), while its
   bounded and progress checks run at depth 2. The spill part is proved at 2
