@@ -1041,11 +1041,10 @@ mutant, where it fails.
        reset and reaches the window buffer only with its write enable.
    * - M128
      - fol_siso_ctrl ``avail``
-     - Known issue, not proved. By reading, the mutant can hold back a
-       forward pass of lane 1 while lane 0 works on a later window. Every
-       half of the budget tests takes as many cycles with the mutant as
-       without it, and their sizes include every row of the cycle table in
-       the decoder section of the specification, so no stated cycle moves.
+     - Equivalent, proved (``m128.sby``) for halves of 1 to 2,352 spilled
+       symbols. Lane 1 starts a forward pass only behind the loader and
+       never waits for the write pointer, so the gate of the mutant gives
+       the same answer wherever it is read.
    * - M129
      - fol_siso_ctrl ``lane_buf_r``
      - Known issue. Proved equivalent only at the ports of fol_siso_ctrl,
@@ -1135,7 +1134,7 @@ The times below are those of the second run.
    * - M128
      - ``dv/tests/siso``
      - 256 s
-     - survived, known issue
+     - survived, proved equivalent
    * - M129
      - ``dv/tests/siso``
      - 225 s
@@ -1162,7 +1161,7 @@ states the refusal of a repeated position only as coming within 2·N + 8
 cycles of the check's start, and no cycle for an admission. For M128 the
 engine testbench counted the cycles of every half of the budget tests on the
 mutant, and they equal those of the design, so the cycle table of the
-decoder section does not catch it either.
+decoder section does not catch it either. M128 was then proved equivalent.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1272,9 +1271,31 @@ M50 turns the same test into ``>=`` on another line, and
 ``dv/mutants/equiv/m50.sby`` reads the guard with ``GUARD_STRICT`` defined,
 which proves that the count stays below 2,352.
 
+M128 is proved on the original design alone as well. The sby job
+``dv/mutants/equiv/m128.sby`` binds ``siso_lane_guard`` into fol_siso and
+asserts that lane 1 issues exactly when the gate of the mutant would let it.
+It holds because lane 1 never waits for the write pointer. Lane 0 takes
+every job it is free for, so lane 1 starts a forward pass only behind a
+busy lane 0, at least one step behind the loader, and the loader never
+stalls inside a window. The guard proves this by k-induction of depth 4,
+with lemmas on the window counters, the order of the passes, the loader
+and its write pointer, and the window completions still on their way
+through the datapath. Each lemma is also an assertion of the job. The RAM
+read data and the datapath registers that no control decision reads are
+cut to free values. The job assumes that the engine leaves reset at its
+start, that a half starts only while the engine is idle, as the engine
+interface in the specification requires, and that an inner half holds 1 to
+2,352 spilled symbols. Note that fol_jobq refuses only counts above 2,352,
+so a corrupted header with a count of 0 reaches the engine. Such a half
+ends one cycle after it starts while lane 0 and the loader go on, and the
+proof does not cover it or the half after it.
+
 As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without
 its observer. The M22 and M50 inductions fail when their bound is lowered to 2,300.
+The M128 induction fails when the loader waits for one more warm-up before
+it refills a buffer half, which lets lane 1 start a forward pass before the
+loader is free.
 Of the other campaign proofs, the M40 setup fails on M41, the M77 setup on
 M78, the M89 setup on M85, the M125 setup on M124, the M151 and M152 setups
 on M153 and the M176 setup on M175, six rows that the unit tests kill, and

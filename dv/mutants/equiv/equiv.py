@@ -123,6 +123,10 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M128": {
+        "module": "fol_siso",
+        "sby": "m128.sby",
+    },
     "M129": {
         "module": "fol_siso_ctrl",
         "unmatched": ["lane_buf_r", "o_tag"],

@@ -309,13 +309,14 @@ meet the same budget when joined (`doc/layout.rst`).
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
-- Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
+- Mutants: 6 survivors of the campaign are not closed. M48, M129, M140 and
   M141 are probably equivalent but not proved. M53 and M174 only move a cycle
-  that the specification does not state, and M128 changes the cycles of no
-  half that the budget tests run (`dv/mutants/mutants.tsv` gives each
-  reason). The front-end units were not drawn in the campaign. M25 stays
-  waived: it differs only if a held profile copy changes in mid-burst, which
-  fol_regs never allows, and no proof was made.
+  that the specification does not state (`dv/mutants/mutants.tsv` gives each
+  reason). M128 is proved equivalent only for halves of 1 to 2,352 spilled
+  symbols, and a corrupted header with a count of 0 reaches the engine. The
+  front-end units were not drawn in the campaign. M25 stays waived: it
+  differs only if a held profile copy changes in mid-burst, which fol_regs
+  never allows, and no proof was made.
 - The outer-half figures of the cycle table in the decoder section of the
   specification are below what the engine testbench counts: 420 against 421
   at K = 64, 550 against 552 at K = 80, 1,584 against 1,591 at K = 256 and
