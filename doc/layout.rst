@@ -425,6 +425,20 @@ sign-off figures. A hold margin this costly suggests a register stage with
 a later clock or a shorter tree on the token path, which has not been
 tried.
 
+fol_regs
+~~~~~~~~
+
+``fol_regs`` has no RAM macro, so its 33,059 cells (4,236.7 µm² after
+synthesis) sit alone on a 104.9 µm square die at 40 %. Clock tree synthesis
+inserted 698 hold buffers. After global routing with its repair, the worst
+setup slack at the slow corner was +102.1 ps and the worst hold slack +26.6
+ps, with no negative slack. Detailed routing ran beside the ``fol_siso``
+layout and was stopped at 60 % of its first pass, with 3,439 violations
+still to repair and 9.0 GB in use, when the free memory of the 24 GB
+machine fell below 600 MB. The earlier run was stopped in global routing to
+free the machine for other jobs, so the unit has no finished layout and no
+sign-off figures.
+
 What the layout does not cover
 ------------------------------
 
