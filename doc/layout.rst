@@ -216,7 +216,9 @@ global routing but did not finish.
 ``fol_jobq`` is laid out and passes. Its run used the sources of
 ``fol_jobq`` and its RAM wrappers as they are now, with the package
 ``fol_pkg`` from before the two-stage acquisition, whose context record
-``fol_jobq`` does not use. ``fol_spill`` and ``fol_regs`` have no finished
+``fol_jobq`` does not use. ``fol_siso``, ``fol_spill`` and ``fol_regs``
+meet setup and hold after global routing, or come within 1 ps of it, but
+none of them has finished detailed routing, so they have no finished
 layout. The front-end units (``fol_ingress``,
 ``fol_acq``, ``fol_sync``, ``fol_fade`` and ``fol_mf``) are not laid out.
 
@@ -327,7 +329,15 @@ routing was stopped at 80 % of its first pass, with 6,369 violations still
 to repair, when the machine ran out of memory beside other jobs, so the unit
 has no finished layout and no sign-off figures.
 
-The ``fol_siso`` run was stopped in global routing, once the timing after
+A third run on the same RTL gave the same slack after clock tree synthesis
+(+234.9 ps) and after global routing (+145.5 ps). Its detailed routing,
+beside the ``fol_regs`` layout and other jobs, ended its first pass with
+11,200 violations and its second with 1,750, and was stopped at 80 % of the
+third pass with 1,413 violations left and 11.2 GB in use, 4 hours 10 minutes
+after the run started, to free the machine for other checks. The unit
+therefore still has no finished layout and no sign-off figures.
+
+The first ``fol_siso`` run was stopped in global routing, once the timing after
 clock tree synthesis showed that two outputs cannot meet the budget without
 an RTL change. The figures below are from that point, with placement
 parasitics and the propagated clock.

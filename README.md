@@ -170,7 +170,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,752 (33,499, 20,773, 24,234 and 32,246), each unit with positive setup slack at the slow corner (worst +517.7 ps, fol_acq), against 111,760 on the earlier rules in the same runs (`doc/synthesis.rst`) | `make synth-unit` |
 | Standard-cell area | reported | 263,039 cells and 32,848.8 µm² in the default build, 237,760 cells and 29,751.4 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the same RTL. The five reviewed units went from 18,799.3 to 17,325.5 µm² of cells and from 5,858.4 to 4,958.9 µm² of macros (`doc/synthesis.rst`) | `make synth`, `make synth-unit` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 177,521 generic cells, passes | `make synth-lean` |
-| Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing, and fol_regs has no finished layout. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
+| Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing. fol_regs met setup (+102.1 ps) and hold (+26.6 ps) after global routing, and its detailed routing was stopped for memory. A third fol_siso run reached +145.5 ps after global routing again and was stopped at 80 % of the third detailed-routing pass with 1,413 violations left. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed. Measured on the earlier acquisition rules and not run on the two-stage acquisition | `make link-sync` |
@@ -340,11 +340,19 @@ meet the same budget when joined (`doc/layout.rst`).
   port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
   once its clock tree of about 350 ps was built. Both came from the loader's
   free test, which is now computed a cycle ahead into a register, so both
-  read enables are one gate behind registers. A layout of that RTL had a
-  worst setup slack of +145.5 ps after global routing and was stopped in
-  detailed routing when the machine ran out of memory. fol_spill and
-  fol_regs have no finished layout, and the front-end units
-  (fol_ingress, fol_acq, fol_sync, fol_fade and fol_mf) are not laid out.
+  read enables are one gate behind registers. Two layouts of that RTL had a
+  worst setup slack of +145.5 ps after global routing. The first was
+  stopped in detailed routing when the machine ran out of memory, and the
+  second at 80 % of the third routing pass with 1,413 violations left,
+  after 4 hours 10 minutes. fol_regs met setup (+102.1 ps) and hold
+  (+26.6 ps) after global routing, and its detailed routing was stopped for
+  memory beside fol_siso. An earlier fol_regs run was stopped before routing
+  to free the machine.
+  fol_spill reached −0.8 ps after global routing with 7,471 hold buffers on
+  its token inputs and did not finish detailed routing. Detailed routing of
+  these three units needs 9 to 12 GB each, so on a 24 GB machine they must
+  run one at a time and alone. The front-end units (fol_ingress, fol_acq,
+  fol_sync, fol_fade and fol_mf) are not laid out.
   fol_out was laid out with the earlier configuration port on a 4 % core
   and not again since. The port budget counts each unit's own clock tree
   against its register-to-output paths. The top level is not assembled
