@@ -1286,16 +1286,16 @@ cut to free values. The job assumes that the engine leaves reset at its
 start, that a half starts only while the engine is idle, as the engine
 interface in the specification requires, and that an inner half holds 1 to
 2,352 spilled symbols. Note that fol_jobq refuses only counts above 2,352,
-so a corrupted header with a count of 0 reaches the engine. Such a half
-ends one cycle after it starts while lane 0 and the loader go on, and the
-proof does not cover it or the half after it.
+so a corrupted header with a count of 0 reaches the engine. By reading of
+the RTL, such a half ends one cycle after it starts while lane 0 and the
+loader go on. No test runs such a header, and the proof does not cover it
+or the half after it.
 
 As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without
 its observer. The M22 and M50 inductions fail when their bound is lowered to 2,300.
-The M128 induction fails when the loader waits for one more warm-up before
-it refills a buffer half, which lets lane 1 start a forward pass before the
-loader is free.
+The M128 induction fails on a copy of the RTL in which the loader waits for
+one more warm-up before it refills a buffer half.
 Of the other campaign proofs, the M40 setup fails on M41, the M77 setup on
 M78, the M89 setup on M85, the M125 setup on M124, the M151 and M152 setups
 on M153 and the M176 setup on M175, six rows that the unit tests kill, and
