@@ -1808,10 +1808,20 @@ fetch unit.
 
 Cells that are identical in both copies and have the same inputs are merged
 first. The RAM wrappers are then cut out as black boxes, and so are the
-multipliers that both copies share. A cut output is one free value seen by
-both copies, which can only make a proof fail and never hides a difference.
-The RAM ports of fol_spill connect to named signals, so their inputs are still
-compared. For the same reason the flow cannot prove a mutant that changes
+multipliers that both copies share. A cut multiplier output is one free value
+seen by both copies, which can only make a proof fail and never hides a
+difference. The RAM wrappers are not cut in that way. ``equiv_make`` does not
+know the port directions of a black box, so it sets the read data of every
+RAM wrapper to an undefined value, which the induction without ``-undef``
+treats as a constant, and the black box takes the port widths of the
+wrapper's default parameters (the decision RAM address of fol_ilv shrinks
+from 12 to 8 bits, for example). The proofs of rows on units that contain a
+RAM wrapper (M07, M14, M24, M40, M47, M49, M77 and M176, and M26 and M89 if
+fol_out holds one) therefore cover only RAM reads that return a constant, and
+must be run again with the read data as free inputs shared by both copies.
+This was found by reading the log of the M40 setup, and the other setups
+were not checked one by one. The RAM ports of fol_spill connect to named
+signals, so their inputs are still compared. For the same reason the flow cannot prove a mutant that changes
 what is written to a RAM, even where the word is rewritten before it is read
 (M48).
 

@@ -282,9 +282,10 @@ PROOFS = {
 
 
 # Cut out the RAM wrappers as black boxes, and the multipliers both sides share.
-# Every cut output becomes one free value seen by gold and gate alike, which can
-# only make a proof fail, never hide a difference. The RAM ports of the units
-# proved here connect to named signals, so the RAM inputs are still compared.
+# A cut multiplier output is one free value seen by gold and gate alike. The RAM
+# read data is not: equiv_make sets the outputs of a black box to undefined,
+# which the induction treats as a constant, and the black box takes the port
+# widths of the wrapper's defaults, so a proof here covers only constant reads.
 RAMS = ["fol_ram_sp", "fol_ram_1r1w"]
 
 
