@@ -1816,8 +1816,8 @@ RAM wrapper to an undefined value, which the induction without ``-undef``
 treats as a constant, and the black box takes the port widths of the
 wrapper's default parameters (the decision RAM address of fol_ilv shrinks
 from 12 to 8 bits, for example). The proofs of rows on units that contain a
-RAM wrapper (M07, M14, M24, M40, M47, M49, M77 and M176, and M26 and M89 if
-fol_out holds one) therefore cover only RAM reads that return a constant, and
+RAM wrapper (M07, M14, M24, M40, M47, M49, M77 and M176) therefore cover only
+RAM reads that return a constant, and
 must be run again with the read data as free inputs shared by both copies.
 This was found by reading the log of the M40 setup, and the other setups
 were not checked one by one. The RAM ports of fol_spill connect to named
