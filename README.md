@@ -315,9 +315,8 @@ meet the same budget when joined (`doc/layout.rst`).
   the RAM wrappers as black boxes whose read data Yosys sets to an undefined
   value, which the induction treats as a constant, with the port widths of
   the wrappers' defaults. The proofs of M07, M14, M24, M40, M47, M49, M77
-  and M176 (and M26 and M89 if fol_out holds a RAM wrapper) therefore cover
-  only RAM reads that return a constant, and `make mutants` counts them as
-  proved. They must be run again with the read data as free inputs shared by
+  and M176, whose units contain RAM wrappers, therefore cover only RAM reads
+  that return a constant, and `make mutants` counts them as proved. They must be run again with the read data as free inputs shared by
   both copies (`doc/verification.rst`, Mutants).
 - Mutants: two rows of the table are waived, the most allowed. M129 is
   equivalent at the ports of fol_siso_ctrl, but fol_siso_dp loads its stage
