@@ -98,15 +98,15 @@ make ci PYTHON=build/venv/bin/python
 | `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line, branch and toggle figures per unit for both builds and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
-On the last full run of `.ci/run` on a clean clone with an empty HOME (88
-minutes on 8 cores that were also running two unit layouts and other jobs,
-at a load of 12 to 48), lint and elab passed for both builds, `make
-ram-report` passed, `make formal` passed 18 of 18 tasks, `make test` passed
-242 tests with 9 strict expected failures in 4,206 s, `make synth-lean`
-passed with 180,658 cells, `make mutants` killed 20 of the 28 mutants of the
-first draw, which was all it ran then, with 7 proved equivalent and 1 waived,
-and `make coverage` passed. The whole-table `make mutants` has since been run
-on its own (see the results below), but not inside a full `.ci/run`.
+On the last full run of `.ci/run` on a clean clone with an empty HOME (85
+minutes on 8 cores that were also running a unit layout and other jobs, at
+a load of 20 to 40), lint and elab passed for both builds, `make ram-report`
+passed, `make formal` passed 18 of 18 tasks, `make test` passed 243 tests
+with 9 strict expected failures in 3,722 s, `make synth-lean` passed with
+180,658 cells, `make mutants` closed all 262 rows of the table in 802 s on
+8 workers (229 killed, 31 proved equivalent, 2 waived) and `make coverage`
+passed. Commits after that run change only the README and the documents
+and one comment in `dv/mutants/equiv/equiv.py`.
 
 These targets run outside CI:
 
@@ -183,8 +183,8 @@ cover points in `dv/sva/*_cov.sv`.
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
-| Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 1 more (M174) by the unit tests since the RAM wrappers scramble stale read data, 10 proved equivalent, 6 listed below as known issues | `make mutants-all` |
-| Whole mutant table, 186 rows, each killed row on its own recorded test | every row killed, proved equivalent or waived, at most two waived | 161 killed, 17 proved equivalent, 1 waived (M25), 7 not closed (the known issues below), fails. 34 minutes on 3 workers of a busy machine. The rows took 5,940 s together, about 12 minutes on 8 workers if shared evenly (not run with 8) | `make mutants` (run as `mutants.py run --jobs 3`) |
+| Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
+| Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent (8 of them only for constant RAM reads, see the known issues), 2 waived (M25, M129), 0 not closed, 802 s on 8 workers inside `.ci/run` | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
