@@ -173,9 +173,9 @@ cover points in `dv/sva/*_cov.sv`.
 | Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing. fol_regs met setup (+102.1 ps) and hold (+26.6 ps) after global routing, and its detailed routing was stopped for memory. A third fol_siso run reached +145.5 ps after global routing again and was stopped at 80 % of the third detailed-routing pass with 1,413 violations left. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
-| Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed. Measured on the earlier acquisition rules and not run on the two-stage acquisition | `make link-sync` |
+| Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | on the two-stage acquisition, more than 0.5 dB in both builds: at ideal synchronization plus 0.5 dB the bit error rate over 2,000 bursts is 9.0e-3 in the default build (57 of 1,951 detected bursts slipped) and 5.0e-3 in the lean build (36 of 1,919 slipped). The sweep above that point was stopped for time, so the loss is not bracketed, missed | `make link-sync` |
 | Same, K = 64, on the two-stage acquisition | at most 0.5 dB | more than 1.75 dB in the default build (BER 5.5e-4 at 9.05 dB against 7.30 dB with ideal synchronization, 14 of 4,608 bursts missed and 6 of 4,594 detected bursts slipped there), the sweep stopped for time, missed. The lean build and the missed-burst check at ideal synchronization plus 0.5 dB were not run | `make link-sync LINK_ARGS="--k 64"` |
-| Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed. Measured on the earlier acquisition rules | `make link-sync` |
+| Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | on the two-stage acquisition, default build 2.45 % (49 at 4.50 dB, ideal synchronization at 4.00 dB), lean build 4.05 % (81 at 4.46 dB, ideal at 3.96 dB), missed. The earlier rules missed 28.4 % and 35.3 % | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
 | Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
@@ -282,8 +282,12 @@ meet the same budget when joined (`doc/layout.rst`).
   of 5.5e-4, more than 1.75 dB above ideal synchronization. There every
   detected burst that failed decoded with ideal synchronization (6 of 4,594
   detected bursts), so the slips of the loops are the main cause, beside
-  14 missed bursts. `make link-sync` at K = 1,024 and
-  the lean build were not run on the two-stage acquisition.
+  14 missed bursts. At K = 1,024 on the two-stage acquisition, `make
+  link-sync` misses 2.45 % of 2,000 bursts in the default build and 4.05 %
+  in the lean build at ideal synchronization plus 0.5 dB, and 2.9 % and
+  1.9 % of the detected bursts slip there, with bit error rates of 9.0e-3
+  and 5.0e-3. Its sweep was stopped for time, and K = 64 in the lean build
+  was not run.
 - In Clarke fading at fd·T 0.001 the default build is not clearly better
   than the lean build. With its recommended setting it lost 74 of 400
   bursts against 76, a difference of 0.005 where 0.055 counts as clear
