@@ -148,10 +148,14 @@ load-mixed:
 	exit $$status
 
 # SymbiYosys proofs of the correctness properties
-.PHONY: formal
+.PHONY: formal formal-full
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
+
+# Full-width metric range, outside CI
+formal-full:
+	$(PYTHON) dv/formal/run_formal.py --full --build $(BUILD)/formal-full --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1294,11 +1294,13 @@ Three properties carry the correctness of the decoder side: every accepted
 job completes exactly once, an extrinsic value never depends on its own a
 priori input, and an accepted interleaver is a bijection. Each is proved
 with SymbiYosys at the sizes given below. A fourth, the range of the state
-metrics, is proved for one add-compare-select step and checked over the first
-steps of a recursion only. All four are also checked by concurrent assertions
-in every Verilator test that builds the unit. You run
+metrics, is proved over whole recursions of the engine datapath at a reduced
+width, and for the inner half also at full width outside CI. All four are
+also checked by concurrent
+assertions in every Verilator test that builds the unit. You run
 the proofs with ``make formal``. It runs every task of every ``.sby`` file
-under ``dv/formal/``, one folder per property, fails on any result other than
+under ``dv/formal/`` except the full-width ``metric_range_full.sby``, which
+``make formal-full`` runs. It fails on any result other than
 a pass, a timeout or a missing tool included, and prints one line per task
 with its engine and reach. The proofs read the RTL through ``read_slang`` and
 state their properties as one-expression assertions in harness modules of
@@ -1311,7 +1313,10 @@ reads the harness with ``FOL_BMC`` defined, which leaves the lemmas out. A
 fault that the induction only reports as UNKNOWN, because its first output
 comes after the induction depth, fails the bounded task with a trace from
 reset. A failure of the bounded task is always a property that fails, never a
-lemma that is too strong. Where a proof runs at a reduced size, a cover task
+lemma that is too strong. The metric range is the exception, because its
+induction is split into one task per lemma. Its bounded tasks check the
+lemmas too, as the base case of that induction. Where a proof runs at a
+reduced size, a cover task
 (``mode cover``, harness read with ``FOL_COVER``) shows that the states the
 reduction must keep are reached from reset. It fails if any cover statement
 is not reached within its depth.
@@ -1389,13 +1394,29 @@ is not reached within its depth.
      - no valid path of an issued step reaches the top of the metric range,
        and the reference state of every step stays off the floor
      - smtbmc yices, bounded from reset to depth 6 only
+   * - ``metric_range_inner_*``
+     - fol_siso_dp, 7-bit metrics, inner half, ``MAXSTAR_EN`` = 1
+     - the same two limits over whole recursions
+     - smtbmc bitwuzla, induction split into 19 step tasks (the range and 18
+       lemmas) and a base task from reset to depth 5, unbounded
+   * - ``metric_range_outer_*``
+     - as above, outer half
+     - the same two limits over whole recursions
+     - smtbmc bitwuzla, 50 step tasks (the range and 49 lemmas) and a base
+       task to depth 5, unbounded
+   * - ``metric_range_full_inner_*`` (``make formal-full``)
+     - fol_siso_dp, full width, inner half
+     - the same two limits over whole recursions
+     - smtbmc bitwuzla, 19 step tasks and a base task to depth 5, unbounded
 
-``make formal`` took 389 seconds with two jobs (``JOBS=2``) on the shared
-8-core machine, for 722 seconds of task time, and all 18 tasks passed. The
-longest tasks were the bounded task of ``siso_ext`` (206 s), ``jobq_bmc``
-(111 s), the position proof ``spill_pos`` (83 s) and the ``siso_ext`` proof
-(66 s). With the eight jobs of CI the run is
-bounded by its longest task. As a check of the harnesses, ``siso_ext`` fails
+``make formal`` took 19.5 minutes with two jobs (``JOBS=2``) on the shared
+8-core machine, for 2,297 seconds of task time, and all 89 tasks passed. The
+71 tasks of the metric range took 1,784 s of that (425 s for the inner half),
+none more than 121 s (``outer_bwd_level2_2``). The longest other tasks were
+the bounded task of ``siso_ext`` (129 s), ``jobq_bmc`` (74 s) and the
+``siso_ext`` proof (63 s). The eight jobs of CI share the same task time, so
+the run should take about a quarter as long there, which was not measured.
+As a check of the harnesses, ``siso_ext`` fails
 when the inner branch totals take the a priori value, ``ilv_bij`` fails when
 the checker drops its compare with the address written in the previous
 cycle, and ``jobs_once_jobq`` fails when a decoded result takes its number
@@ -1555,65 +1576,170 @@ which is the induction step of the claim that every metric stays inside
 integers as its own reference, and the bound module above checks every ACS of
 the engine against the same reference in every test.
 
-Task ``dp_range_bmc`` runs the whole fol_siso_dp on free steps and entries,
-so the metrics come from its own ACS array and metric registers. The
-channel and a priori values stay within ±31 and the ISI weight within ±4,
-which is all that fol_mf_scale and the extrinsic limit can produce. The job
-fields and the max* table are held, the outer half runs on lane 0 in beat
-pairs, and two lanes never run the same recursion. The task asserts
-``a_no_clip``, that no valid sum of an issued step exceeds ``METRIC_MAX``, and
-``a_ref_live``, that the reference metric of every issued step is above the
-floor. It is bounded to depth 6, which holds the first two recursion steps
-after a half starts. The first six steps take about 20 seconds, and both
-yices and abc then stalled on the seventh for more than a minute, so the
-range over a whole recursion is not proved.
+The tasks ``metric_range_*`` prove the range over whole recursions. Their
+harness runs the whole fol_siso_dp, so every metric comes from its own ACS
+array, max* correction, normalization, saturation, metric registers and
+reference-state logic. Two properties are checked on every issued step
+(``range_ok``): no valid sum passes ``METRIC_MAX``, and the reference metric
+is above the floor. The steps, the input buffers and the window memory are
+free inputs, under these assumptions:
 
-fol_siso_acs, fol_siso_dp and fol_siso_out take the metric and branch widths
-as parameters (``METRIC_W`` and ``BRANCH_W``, 10 bits by default), and the
-harness can pin the half to the inner or the outer code (``FIXED_HALF``,
-``OUTER``). A reduced run keeps the ratios of the full size or makes them
-harder: a 7-bit metric with soft values within ±4, an ISI weight within ±1
-and max* corrections up to 2 stands for the 10-bit metric with ±31, ±4 and
-15. No reduced run closed, and the bounded ones got one step further than
-the full size:
+* Every entry, whether read from an input buffer or from the window memory,
+  holds channel and a priori values within ±L, the ISI weight stays within
+  ±I, and every max* entry is at most C. The full-width values (L = 31,
+  I = 4, C = 15) are the limits of fol_mf_scale, of the extrinsic store and of
+  the ``MAXSTAR`` fields.
+* The job fields and the max* table are held from reset on, so one run covers
+  halves of one kind. fol_siso_ctrl starts every pass from fixed metrics,
+  from the warm-up of its own half or from the backward pass that it
+  continues, so metrics left by a half of the other kind are never used.
+* Steps follow the issue rules of fol_siso_ctrl, stated at the ACS stage. A
+  valid step names a recursion, the two lanes never run the same recursion at
+  once, and the outer half runs on lane 0 in beat pairs whose second beat
+  repeats the recursion and the start flags of the first. A half start drops
+  an open pair.
+* Reset is applied in the first cycle only.
+
+Which recursion runs when, the start, chain and end flags, the pilots and
+their signs, the start state, the generators and the half starts are free.
+The engine is built with ``MAXSTAR_EN`` = 1 and a free table, which includes
+a table of zeros and with it the corrections of the lean build. At full
+width the outer half needs a smaller L, as described below.
+
+The range follows from an invariant on the metric registers. It is written
+as lemmas with bounds in metric units, where V = 2L + I is the largest inner
+branch value and G = 2L the largest outer branch metric. A metric plus its
+pending correction is called its corrected metric.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 24 52 24
 
-   * - Run
-     - Engine
-     - Result
-   * - inner half, 6-bit metric, soft values within ±2, ISI within ±1,
-       corrections up to 1, unbounded
-     - abc pdr
-     - no answer after 4.5 minutes, stopped
-   * - inner half, 7-bit metric as above, bounded from reset
-     - abc bmc3
-     - steps 0 to 6 pass, step 6 alone took 126 s
-   * - inner half, 7-bit metric as above, bounded from reset
-     - smtbmc yices
-     - no answer for step 6 after more than a minute, stopped
-   * - inner warm-up and backward passes only, 7-bit metric as above,
-       k-induction of depth 2 with lemmas
-     - smtbmc yices
-     - no answer after 5 minutes, with the max* table or without it
-       (``MAXSTAR_EN`` = 0), stopped
-   * - the same at the full 10-bit width
-     - smtbmc yices and bitwuzla
-     - no answer after 5 minutes (yices at depth 3, bitwuzla at depth 2),
-       stopped
+   * - Recursion
+     - Lemma
+     - Bound
+   * - every recursion
+     - the stage 2 branch values are those of the entry they were formed from,
+       and every pending correction is at most C
+     -
+   * - inner forward
+     - lower bound of the metric of the reference state r
+     - −V
+   * -
+     - the corrected metric of a state whose newest sign differs from r's,
+       over the metric of the state with the same older sign and r's newest
+       sign, which has the same predecessors
+     - at most 2V + C
+   * -
+     - the largest corrected metric over the metric of r
+     - at most 2(2V + C)
+   * - inner warm-up and backward
+     - lower bound of the metric of state 0
+     - −(4I + 2L + C + V)
+   * -
+     - two states that differ only in the oldest sign, which have the same
+       successors, differ by
+     - at most 2I
+   * -
+     - every metric differs from that of state 0 by
+     - at most 4I + 2L + C
+   * -
+     - the largest corrected metric over the metric of state 0
+     - at most 4I + 2L + 2C
+   * - outer, each recursion
+     - lower bound of the metric of state 0
+     - −G
+   * -
+     - level j (1 to 3): with the states grouped by their j newest register
+       bits going forward, or their j oldest bits going backward, the largest
+       corrected metric of a group over that of the group of zeros
+     - at most j(2G + C)
+   * -
+     - the largest corrected metric over the metric of state 0
+     - at most 4(2G + C)
+   * - outer, open beat pair
+     - each metric of the first beat lies within G either way of the best
+       corrected metric of its two sources, less the metric of the sources'
+       state 0, as saturated
+     -
 
-These runs were made by hand and are not tasks of ``make formal``, and the
-lemma harness of the last two was not kept. Its lemmas held the stage 2
-branch values to their entry, the corrections to the table limit, every
-metric to a fixed range, and the metric plus correction of any two states to
-a bounded difference. States with the same index bit 1 take the same two
-successors, so their difference is bounded by the ISI term and one
-correction. Any two states go back to such a pair one step earlier, which
-adds the largest branch difference. The forward passes would also need the
-floor of the states that a pilot prunes, and the outer code four steps of
-memory.
+A sum adds one branch to a corrected metric and subtracts the reference, so
+the largest sum is 5V + 2C in the inner forward pass, 4L + 5I + 2C in the
+inner warm-up and backward passes, and 18L + 4C in the outer half. Each lemma
+goes from one step to the next by the same argument at any width, as long as
+no sum wraps and these sums stay below the top.
+
+A k-induction over all the lemmas at once, tried with an earlier form of the
+lemmas, did not finish within 5 minutes at full width, and at 7 bits it
+needed 106 s for the lemmas of the inner forward pass alone, while one lemma
+at a time takes seconds to two minutes. The induction step is therefore
+split into one task per lemma (harness read with
+``FOL_STEP`` and the lemma's number as ``GOAL``). Each step task starts from
+free registers, assumes every lemma in the first cycle and checks its own
+lemma one cycle later (``mode bmc`` of depth 2). Task ``*_range`` checks
+``range_ok`` in the first cycle instead. The base tasks ``*_base`` check the
+range and every lemma from reset to depth 5. Together they show that the
+lemmas hold after reset and that a state that meets all of them meets all of
+them one cycle later, so the lemmas and the range hold in every reachable
+state. The runner reports a step task as one goal of an induction step.
+
+``make formal`` runs the proof at 7 bits (``METRIC_W`` and ``BRANCH_W`` of
+7), and ``make formal-full`` runs the inner half at full width:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 16 16
+
+   * - Size
+     - Top
+     - Inner L, I, C
+     - Largest inner sum
+     - Outer L, C
+     - Largest outer sum
+   * - 7 bits, ``make formal``
+     - 63
+     - 4, 1, 2
+     - 49
+     - 3, 2
+     - 62
+   * - 10 bits, ``make formal-full``
+     - 511
+     - 31, 4, 15
+     - 360
+     - 25, 15, not closed
+     - 510
+
+The 7-bit run keeps the whole datapath, and its ACS sums keep their 13 bits.
+It is not easier than the full width where it matters: the largest inner sum
+is 78 % of the top against 70 %, the ISI weight is a quarter of L against
+4/31, and the outer sum is one unit below the top at both sizes. Because
+every bound is a sum of a fixed number of branch values and corrections, the
+7-bit proof carries over to any width at which the largest sum fits. The
+full-width run checks that directly for the inner half. ``make formal-full``
+took 20 minutes with two jobs for 2,436 s of task time, and all 20 tasks
+passed, the longest in 423 s (``inner_warm_low``). The same tasks for the
+outer half at full width with L = 25 were started and stopped: the base task,
+the range and 12 lemmas passed within 4 minutes each, while
+``outer_fwd_level1``, ``outer_fwd_level2_1`` and ``outer_fwd_level2_3`` did
+not finish within the runner's 15 minutes. The outer half is therefore proved
+at 7 bits only, and its full width rests on the argument above.
+
+At full width the outer bounds need 18L + 4C ≤ 511, that is L ≤ 25, while the
+extrinsic store allows ±31. At ±31 the range does not hold for every
+generator pair. With generators 20 and 20 (octal), a max* table of 15s and
+every a priori value at −31, the forward metrics of the reference model
+(``forward`` in ``dv/model/decoder.py``) reach the saturation at 511 after
+five steps. A search over a priori values of ±31 with the same table, run by
+hand on the same recursion and not kept, found sums up to 573 where the two
+generators are equal or differ only in the oldest tap and exactly 511 for a
+few other pairs (six steps), and at most 449 for the default generators 23
+and 35 (nine steps). The saturation is part of the specified arithmetic, so
+the RTL and the model still agree, but the range claim of the specification
+does not hold for those generators. For the default generators at ±31 it is
+not proved.
+
+Task ``dp_range_bmc`` is older and stays as a bounded check. It runs the same
+datapath at full width with ±31 in both halves from reset to depth 6.
 
 In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
 ``dv/sva/fol_siso_dp_sva.sv`` check the same two limits on every step of
@@ -1753,6 +1879,27 @@ load average of about 30 during the later runs.
        pilots
      - sby bmc, depth 6
      - FAIL, ``a_no_clip`` and ``a_ref_live`` at step 5, 39 s.
+   * - ``metric_range_inner``
+     - the same fault as for ``jobs_once_dp_range_bmc``
+     - sby, base and step tasks
+     - ``inner_base``: FAIL, ``a_range`` at step 3, 11 s. The step tasks
+       ``inner_range`` and ``inner_fwd_floor`` fail, and the other forward
+       lemmas pass.
+   * - ``metric_range_outer``
+     - fol_siso_dp.sv:330, the outer forward pass starts in state 1 in place
+       of state 0
+     - sby, base and step tasks
+     - ``outer_base``: FAIL, ``a_lemmas`` at step 3, 12 s, and
+       ``outer_fwd_floor`` fails. ``outer_range`` passes, because this start
+       breaks a lemma before it breaks the range.
+   * - ``metric_range_inner`` and ``metric_range_outer``
+     - fol_siso_acs.sv:38, ``sum_b`` without ``- i_ref``, as for
+       ``jobs_once_metrics``
+     - sby, base and step tasks
+     - ``inner_fwd_floor``, ``inner_warm_floor`` and ``outer_fwd_top`` fail,
+       each as a failed induction step, in 10 to 17 s. Both base tasks pass at
+       depth 5, and both range tasks pass, because the range check forms its
+       sums on its own.
 
 The bound assertions were checked in the unit test that builds them. A
 result counts only if the assertion's own message is in the log, not just a

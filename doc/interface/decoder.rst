@@ -129,9 +129,14 @@ step starts from. Then, per state:
   with the wrong p(n)), the new M is -512 and the new C is 0.
 
 The correction of a step is therefore added one step later, in the sum s of
-the next step of the same recursion. The normalization keeps every metric in
-the 10-bit range. It never subtracts the metric of a state that the pilots
-made unreachable, because the reference states are chosen as follows:
+the next step of the same recursion. The normalization keeps every metric of
+the inner half in the 10-bit range for ISI weights within ±4, which covers
+every weight that the matched filter writes, and every metric of the outer
+half while the a priori values stay within ±25 (Verification, State
+metrics). With larger a priori values some generator pairs, such as 20 and 20
+(octal), drive an outer metric into the saturation above. The normalization
+never subtracts the metric of a state that the pilots made unreachable,
+because the reference states are chosen as follows:
 
 .. list-table::
    :header-rows: 1

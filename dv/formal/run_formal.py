@@ -13,25 +13,39 @@ ROOT = Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
 
 
-def tasks_of(sby):
-    """Task names of an sby file, or [None] when it has none."""
+def task_lines(sby):
+    """Lines of the tasks section: a task name and its tags."""
     text = sby.read_text()
     match = re.search(r"^\[tasks\]\n(.*?)(?:\n\[|\Z)", text, re.S | re.M)
     if not match:
-        return [None]
-    return [line.split()[0] for line in match.group(1).splitlines() if line.strip()]
+        return []
+    return [line.split() for line in match.group(1).splitlines() if line.strip()]
+
+
+def tasks_of(sby):
+    """Task names of an sby file, or [None] when it has none."""
+    return [words[0] for words in task_lines(sby)] or [None]
+
+
+def tags_of(sby, task):
+    """The task's name and its tags."""
+    for words in task_lines(sby):
+        if words[0] == task:
+            return set(words)
+    return {task}
 
 
 def option(sby, task, section, key):
-    """Value of a key in a section, honouring task prefixes."""
+    """Value of a key in a section, honouring task and tag prefixes."""
     text = sby.read_text()
     match = re.search(rf"^\[{section}\]\n(.*?)(?:\n\[|\Z)", text, re.S | re.M)
+    tags = tags_of(sby, task)
     found = None
     for line in match.group(1).splitlines():
         line = line.strip()
         prefix, _, rest = line.partition(":")
         if rest and " " not in prefix.strip():
-            if prefix.strip() != task:
+            if prefix.strip() not in tags:
                 continue
             line = rest.strip()
         if key is None:
@@ -61,7 +75,9 @@ def prove(sby, task, build):
     mode = option(sby, task, "options", "mode")
     depth = option(sby, task, "options", "depth")
     engine = option(sby, task, "engines", None)
-    if verdict == "PASS" and mode == "prove":
+    if verdict == "PASS" and "step" in tags_of(sby, task):
+        reach = "one goal of an induction step"
+    elif verdict == "PASS" and mode == "prove":
         reach = f"proved (unbounded, k-induction depth {depth})"
     elif verdict == "PASS" and mode == "bmc":
         reach = f"bounded, no failure to depth {depth}"
@@ -79,11 +95,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--full", action="store_true",
+                        help="run only the full-size proofs (*_full.sby), which CI leaves out")
     args = parser.parse_args()
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    jobs = [(sby, task) for sby in sorted(FORMAL.glob("*/*.sby")) for task in tasks_of(sby)]
+    files = [sby for sby in sorted(FORMAL.glob("*/*.sby")) if sby.stem.endswith("_full") == args.full]
+    jobs = [(sby, task) for sby in files for task in tasks_of(sby)]
 
     # Start the bounded runs first because they take longest
     jobs.sort(key=lambda job: option(job[0], job[1], "options", "mode") != "bmc")

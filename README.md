@@ -91,7 +91,7 @@ make ci PYTHON=build/venv/bin/python
 | `make lint` | Verilator `-Wall` and slang on the default and the lean build, waivers in `syn/lint_waivers.vlt` and inline, each with its reason |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make ram-report` | lists every RAM wrapper by unit with its macro mapping, and fails above 160,000 logical bits |
-| `make formal` | the SymbiYosys proofs of the three correctness properties, by induction and bounded from reset |
+| `make formal` | the SymbiYosys proofs of the three correctness properties and of the state-metric range at 7 bits, by induction and bounded from reset |
 | `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores, with line, branch, toggle and user coverage counted |
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
 | `make mutants` | the 30 mutants of the CI sample against their unit tests, and the equivalence proofs of its survivors (see `dv/mutants/mutants.tsv`) |
@@ -114,6 +114,7 @@ These targets run outside CI:
 | `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
 | `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
 | `make mutants-all` | the whole mutant campaign (the CI sample and 159 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
+| `make formal-full` | the state-metric range proof of the inner half at full width (`doc/verification.rst`, State metrics) | 20 minutes on 2 jobs |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-fade` | burst error rate in Clarke fading with and without fade compensation | 14 minutes on 2 workers |
@@ -174,7 +175,8 @@ cover points in `dv/sva/*_cov.sv`.
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build, measured before the ring and reprofile tests, which hit the other two | `make coverage` |
 | Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
 | CI sample of 30 mutants | every survivor explained | 21 killed, 8 proved equivalent, 1 waived | `make mutants` |
-| Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
+| Correctness properties | proved | 89 of 89 tasks pass: seven proofs by k-induction (unbounded), the state-metric range at 7 bits as an induction split into 69 step tasks and two base tasks from reset (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
+| State-metric range of the inner half at full width | proved | 20 of 20 tasks pass, an induction split into 19 step tasks and a base task from reset | `make formal-full` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
 The link figures come from the bit-exact model. Eb/N0 counts the energy of
@@ -253,14 +255,19 @@ meet the same budget when joined (`doc/layout.rst`).
   channels under stated assumptions about the rest of fol_spill, and the
   write-position rewind after a drop only at a ring of 256 units (checked to
   depth 14 for any ring size). One planted fault there is caught by the proof
-  only. The state-metric range over the real datapath is bounded to depth 6.
-  The metric and branch widths of the datapath are now parameters, but a
-  PDR run at a 6-bit metric width did not close within 4 minutes, bounded
-  runs at a 7-bit width took over 2 minutes for step 6, and an induction with
-  lemmas on the metric differences of the inner warm-up and backward passes
-  gave no answer within 5 minutes at 7 or 10 bits. The range over a whole
-  recursion is therefore not proved. `siso_ext` still takes the metrics as
-  free inputs.
+  only. `siso_ext` still takes the metrics as free inputs.
+- The state-metric range is proved over whole recursions of the real
+  datapath at 7 bits in `make formal`, with the steps, buffers and window
+  memory free under stated assumptions, and for the inner half also at full
+  width in `make formal-full`. The outer half at full width rests on the
+  argument that carries the 7-bit proof over, because three of its step
+  tasks did not finish within 15 minutes. Its bounds fit the full width only
+  for a priori values within ±25, against ±31 from the extrinsic store. At
+  ±31 an outer metric saturates at the top with some generator pairs (with
+  20 and 20 octal and every a priori value at −31 the reference model
+  saturates after five steps), so the range claim of the specification
+  fails for them. The saturation is specified, so RTL and model agree. For
+  the default generators at ±31 the outer range is not proved.
 - Layout: only fol_out is laid out and passes. fol_siso and fol_ilv were
   pipelined for the port budget (11.84 cycles per bit at K = 80 against
   11.81 before), and their floorplans show −2.7 ps and +92.3 ps with ideal
