@@ -1409,13 +1409,17 @@ is not reached within its depth.
      - the same two limits over whole recursions
      - smtbmc bitwuzla, 19 step tasks and a base task to depth 5, unbounded
 
-``make formal`` took 19.5 minutes with two jobs (``JOBS=2``) on the shared
-8-core machine, for 2,297 seconds of task time, and all 89 tasks passed. The
-71 tasks of the metric range took 1,784 s of that (425 s for the inner half),
-none more than 121 s (``outer_bwd_level2_2``). The longest other tasks were
-the bounded task of ``siso_ext`` (129 s), ``jobq_bmc`` (74 s) and the
-``siso_ext`` proof (63 s). The eight jobs of CI share the same task time, so
-the run should take about a quarter as long there, which was not measured.
+``make formal`` took 26 minutes with two jobs (``JOBS=2``) on the shared
+8-core machine, for 3,073 seconds of task time, and all 89 tasks passed. The
+71 tasks of the metric range took 2,553 s of that (530 s for the inner half).
+Two of them, ``outer_bwd_level2_2`` and ``outer_bwd_level2_3``, took 460 s and
+448 s while the machine ran at a load average near 15, and 116 s and 111 s
+when run again at a load near 6. In an earlier run of the same tasks the
+whole target took 19.5 minutes and no metric task more than 121 s. The
+longest other tasks were the bounded task of ``siso_ext`` (117 s),
+``jobq_bmc`` (91 s) and the ``siso_ext`` proof (66 s). The eight jobs of CI
+share the same task time, so the run should take about a quarter as long
+there, which was not measured.
 As a check of the harnesses, ``siso_ext`` fails
 when the inner branch totals take the a priori value, ``ilv_bij`` fails when
 the checker drops its compare with the address written in the previous

@@ -267,7 +267,11 @@ meet the same budget when joined (`doc/layout.rst`).
   20 and 20 octal and every a priori value at −31 the reference model
   saturates after five steps), so the range claim of the specification
   fails for them. The saturation is specified, so RTL and model agree. For
-  the default generators at ±31 the outer range is not proved.
+  the default generators at ±31 the outer range is not proved. The 71 tasks
+  of the proof add 30 to 43 minutes of task time to `make formal`, which
+  took 19.5 and 26 minutes on two jobs in two runs (6.5 minutes before), and
+  two of its tasks took over 7 minutes on a heavily loaded machine against
+  2 minutes otherwise. The time on the eight jobs of CI was not measured.
 - Layout: only fol_out is laid out and passes. fol_siso and fol_ilv were
   pipelined for the port budget (11.84 cycles per bit at K = 80 against
   11.81 before), and their floorplans show −2.7 ps and +92.3 ps with ideal
