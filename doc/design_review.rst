@@ -14,7 +14,11 @@ known issues). The rows M belong to the memory organization that fits the
 RAMs into the macro budget (single-port working banks and job queue, any
 number of words per register-file row, a short last row in flops, a lane mask
 gated per macro row). Unlike the others, that change was reviewed after its
-RTL was written. Each row
+RTL was written. The rows F belong to the two-stage front end (coherent
+hypothesis bank, strong-signal floor and lead verification). The rows L
+belong to a loop schedule that was tried on a patched copy of the model
+against the slips and not adopted (architecture document, section Loops
+and slips). Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -588,3 +592,97 @@ listed in the README's known issues.
        spilled-symbol count and 11:0 of f1 and f2, so the header check sees
        only the bits the decoder uses. The jobs section now says so.
      - ``header_high_bits`` in ``dv/tests/jobq``
+   * - F1
+     - A burst that is not received (no preamble, another profile's lead, a
+       burst missed or passed over in a blind time) leaves search running
+       over its data, and the floor level F followed its level. A second
+       burst at the 8-symbol guard was then checked against a low floor, and
+       values 17 to 59 samples ahead of its peak committed early. With both
+       bursts at 20 dB and ±0.02 cycle per symbol, 111 of 200 second bursts
+       were lost behind a burst with no preamble and 106 of 200 behind
+       another profile's lead (K = 64).
+     - high
+     - F follows the level at ``noise_shift`` only while L² ≤ 2·F², and
+       otherwise at a fixed shift of 15 on an accumulator with 7 more
+       fraction bits (``noise_frac``). Over the longest burst F covers at
+       most 13.5% of the way to its level, which keeps the floor above the
+       values ahead of the next peak (the argument is in the early-commit
+       section of the architecture document).
+     - ``make link-acq-behind`` on the same bursts: 1 and 1 of 200 lost,
+       and early commits down from 115 and 122 to 1 and 0. At K = 1,024,
+       6 of 80 lost against 76, which the README lists as a known issue.
+       ``dv/tests/model/test_acq_behind.py``
+   * - F2
+     - A weak burst at the 8-symbol guard behind a strong received burst was
+       missed, because the level estimate still held the first burst's
+       level at the second burst's peak. The floor rose above the peak and
+       the 2-bit history turned into signs only. At Es/N0 0.8 dB and
+       offsets of 0 and ±0.02 cycle per symbol, 37 of 300 weak bursts were
+       lost behind 20 dB and 50 of 300 behind 30 dB (K = 64).
+     - high
+     - At a clean start the level estimate restarts from F and holds for
+       the first seven samples, which cover the rest of the guard tone.
+     - ``make link-acq-behind`` on the same bursts: 19 and 12 of 300 lost,
+       against 13 of 300 for the weak burst with nothing ahead of it.
+       ``dv/tests/model/test_acq_behind.py``
+   * - F3
+     - The phase tolerance of verification left out the neighbour term
+       R1·(p(n + 1) − p(n − 1)) in Q, which enters the sum through |Q|, so
+       the noise-free sum and the phase limit were overstated.
+     - low
+     - The verification section states the sum and the phase limit with
+       the term, and the budget line names it. Subtracting the known term
+       from Q in the lead was tried on the model and left the ratio of the
+       sum's mean to its spread unchanged at the operating point, so the
+       sum is kept as it was.
+     - none (a restatement)
+   * - F4
+     - The frequency written at detection reaches 44,040,192 units of
+       2^-32 cycle per sample, which is ±0.0205 cycle per symbol, not the
+       stated ±0.0214.
+     - low
+     - The figure is corrected in the detection section.
+     - none (a restatement)
+   * - F5
+     - The floor was said to stay under the main peak by 2.7 dB or more.
+       At the operating point it is 2.6 dB under the typical peak and
+       1.3 dB under the smallest.
+     - low
+     - The early-commit section gives both margins, at the operating point
+       and over all γ.
+     - none (a restatement)
+   * - L1
+     - The schedule's slip count left out failures without a phase or timing excursion, which narrows the figure that the requirements define (a detected burst that fails with the loops and decodes with ideal synchronization). On 782 detected bursts that is 7 (8.9e-3), not 2.
+     - high
+     - The slip figure stays the requirements' one. ``make link-sync`` and ``make link-sync-paired`` count it that way, and excursions are only a diagnosis.
+     - ``make link-sync-paired``
+   * - L2
+     - A pilot carrier term weighted by four gives one update a phase gain of 0.25 while kp is 4, against a limit of about 0.255 set by the loop delay of about 5.7 updates. A phase step meeting a group of four pilots overshoots by 44 %, and at P = 16 a saturated group moves the phase by half a cycle.
+     - high
+     - Schedule not adopted. A later weight must leave the phase gain of a group inside the limit.
+     - none (the schedule is not in the design)
+   * - L3
+     - Any non-zero timing integral gain is unstable with the loop delay (timing_ki = 10 at kt = 7 grows by 1.0018 a symbol), so the advice to set it for a clock offset was unsafe.
+     - high
+     - Schedule not adopted.
+     - none (the schedule is not in the design)
+   * - L4
+     - The rule kr + 8 > kp + ki ignores the loop delay. kp = 2, ki = 10 and kr = 14 meet it and are unstable.
+     - medium
+     - Schedule not adopted. A later rule must count the delay.
+     - none (the schedule is not in the design)
+   * - L5
+     - Bursts below K of about 100 never reach the narrowed stages, and the paired runs were made at K = 1,024 only.
+     - medium
+     - Schedule not adopted. A later schedule must be measured at K = 64 too.
+     - none (the schedule is not in the design)
+   * - L6
+     - With the timing integrator off, the timing field of the status record stays 0.
+     - medium
+     - Schedule not adopted.
+     - none (the schedule is not in the design)
+   * - L7
+     - The rate update rounds down, so the rate integrator drifts towards its negative limit (mean −0.44 a update at kr = 17).
+     - low
+     - Not checked on the present loops, which were not part of the review.
+     - none

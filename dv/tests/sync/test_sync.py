@@ -93,7 +93,7 @@ async def sync_random_states(dut):
         drv.set_cfg(cfg)
         for n in range(60):
             mode = int(rng.choice([fe.MODE_TRACK, fe.MODE_VERIFY, fe.MODE_TRACK, fe.MODE_SEARCH,
-                                   fe.MODE_GUARD]))
+                                   fe.MODE_LEAD]))
             rec = track_rec(random_slice(rng), mode=mode, err_carrier=int(rng.integers(-512, 512)),
                             err_timing=int(rng.integers(-512, 512)), err_valid=int(rng.integers(0, 2)))
             tok = fe.sample_token(int(rng.integers(0, 128)), int(rng.integers(-2048, 2048)),
@@ -195,13 +195,43 @@ async def sync_doppler_rate_clamp(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def sync_frequency_limits(dut):
+    """An error or rate update that would leave the 28-bit frequency range stops at its end."""
+    cfg = fe_unit.unit_config(carrier_kp=3, carrier_ki=8, carrier_kr=15, doppler_rate_max=2047)
+    drv = fe_unit.SlotDriver(dut, cfg)
+    await drv.start()
+    top = (1 << 27) - 1
+    bottom = -(1 << 27)
+
+    # Each case is the stored frequency, the stored rate, the carrier error and the expected frequency.
+    # At these gains an error e adds e * 2^14 to the frequency and e / 2 to the rate, which the
+    # frequency update also takes.
+    cases = [
+        (top, 0, 300, top),
+        (top - 1000, 2000, 0, top),
+        (top - 3 * (1 << 14), 0, 2, top - (1 << 14) + 1),
+        (top, 0, -300, top - 300 * (1 << 14) - 150),
+        (bottom, 0, -300, bottom),
+        (bottom + 1000, -2000, 0, bottom),
+        (bottom, 0, 300, bottom + 300 * (1 << 14) + 150),
+    ]
+    for n, (freq, rate, err, expected) in enumerate(cases):
+        st = {"marker": 1, "freq": freq, "rate": rate, "pos": 1 << 18}
+        rec = track_rec(fe.SYNC_SLICE.pack(st), err_carrier=err, err_timing=0, err_valid=1)
+        got = await check_slot(drv, cfg, fe.sample_token(5, 200, -100, rec), f"limit case {n}")
+        result = fe.SYNC_SLICE.unpack(fe.sync_slice(fe.rec_view(got.rec)))["freq"]
+        dut._log.info("frequency limit case %d: %d plus error %d and rate %d gives %d", n, freq, err, rate,
+                      result)
+        assert result == expected, f"limit case {n}: frequency {result}, expected {expected}"
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def chain_acq_sync(dut):
     """Detection hands sync a slice whose strobed interpolants sit on the transmitted phase."""
     cfg = fe_unit.unit_config()
     drv = fe_unit.SlotDriver(dut, cfg)
     await drv.start()
     rng = np.random.default_rng(23)
-    lead_len = cfg.prof[0][0].lead_len
     for case, (delay, freq, phase) in enumerate([(180.4, 0.011, 0.5), (201.7, -0.017, -2.0)]):
         signal, burst = fe_unit.burst_samples(rng, cfg, 440, delay, freq, phase, esn0_db=30.0)
         samples = fe_unit.quantize(signal, LEVEL)
@@ -231,9 +261,9 @@ async def chain_acq_sync(dut):
                 break
         assert detect_at is not None, f"case {case}: no detection"
 
-        # Compare with the transmitted phase at integer t from 24 + LEAD_LEN on, skipping the
-        # two strobes whose window still holds zeros
-        t = 24 + lead_len + np.arange(len(strobed))
+        # Compare with the transmitted phase at integer t from 37 on (lead symbol 3), skipping
+        # the two strobes whose window still holds zeros
+        t = 37 + np.arange(len(strobed))
         t, strobed = t[2:], strobed[2:]
         ideal = np.exp(1j * gmsk.gmsk_phase(burst.alpha, t))
         errors = [math.remainder(math.atan2(v[1], v[0]) - np.angle(i), 2 * math.pi) / (2 * math.pi)
@@ -255,7 +285,7 @@ def test_sync():
         test_dir=Path(__file__).parent,
         build_name="sync/unit",
         testcase=["sync_random_states", "sync_interp_count", "sync_frequency_step",
-                  "sync_doppler_rate_clamp"],
+                  "sync_doppler_rate_clamp", "sync_frequency_limits"],
     )
 
 
@@ -264,7 +294,7 @@ def test_chain():
     runner.run(
         toplevel="fol_front_tb",
         sources=[rtl / "fol_pkg.sv", rtl / "fol_acq_pkg.sv", rtl / "fol_sync_pkg.sv", rtl / "fol_cordic.sv",
-                 rtl / "fol_acq.sv", rtl / "fol_sync.sv", Path(__file__).parent / "fol_front_tb.sv"],
+                 rtl / "fol_acq_vertex.sv", rtl / "fol_acq.sv", rtl / "fol_sync.sv", Path(__file__).parent / "fol_front_tb.sv"],
         test_module="test_sync",
         test_dir=Path(__file__).parent,
         build_name="sync/chain",
