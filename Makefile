@@ -153,9 +153,9 @@ load-mixed:
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
 
-# Full-width metric range, outside CI
+# Long proofs of the metric range, outside CI
 formal-full:
-	$(PYTHON) dv/formal/run_formal.py --full --build $(BUILD)/formal-full --jobs $(JOBS)
+	$(PYTHON) dv/formal/run_formal.py --full --timeout 1800 --build $(BUILD)/formal-full --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -55,7 +55,7 @@ def option(sby, task, section, key):
     return found
 
 
-def prove(sby, task, build):
+def prove(sby, task, build, timeout):
     """Run one task and return its summary line and verdict."""
     name = sby.stem + (f"_{task}" if task else "")
     workdir = build / name
@@ -63,7 +63,7 @@ def prove(sby, task, build):
     print(f"formal: running {sby.relative_to(ROOT)} {task or ''}".rstrip(), flush=True)
     start = time.time()
     try:
-        result = subprocess.run(cmd, cwd=sby.parent, capture_output=True, text=True, timeout=900)
+        result = subprocess.run(cmd, cwd=sby.parent, capture_output=True, text=True, timeout=timeout)
         log = result.stdout
     except subprocess.TimeoutExpired:
         log = "DONE (TIMEOUT"
@@ -75,8 +75,11 @@ def prove(sby, task, build):
     mode = option(sby, task, "options", "mode")
     depth = option(sby, task, "options", "depth")
     engine = option(sby, task, "engines", None)
-    if verdict == "PASS" and "step" in tags_of(sby, task):
+    tags = tags_of(sby, task)
+    if verdict == "PASS" and "step" in tags:
         reach = "one goal of an induction step"
+    elif verdict == "PASS" and "base" in tags:
+        reach = f"base case of an induction, no failure to depth {depth}"
     elif verdict == "PASS" and mode == "prove":
         reach = f"proved (unbounded, k-induction depth {depth})"
     elif verdict == "PASS" and mode == "bmc":
@@ -87,35 +90,78 @@ def prove(sby, task, build):
         reach = f"{mode}, depth {depth}"
     else:
         reach = f"not proved, see {workdir}"
-    line = f"formal: {name:22s} {verdict:7s} {engine}, {reach}, {seconds:.0f} s"
-    return line, verdict == "PASS"
+    line = f"formal: {name:34s} {verdict:7s} {engine}, {reach}, {seconds:.0f} s"
+    print(line, flush=True)
+    return line, verdict == "PASS", seconds
+
+
+def kind(sby, task):
+    """What a passing task shows, for the summary."""
+    tags = tags_of(sby, task)
+    if tags & {"base", "step"}:
+        return "split"
+    return {"prove": "proved", "bmc": "bounded", "cover": "cover"}.get(
+        option(sby, task, "options", "mode"), "other")
+
+
+def induction(sby, task):
+    """Name of the split induction that a base or step task belongs to."""
+    tags = tags_of(sby, task) - {task, "base", "step", "long"}
+    return " ".join([sby.stem] + sorted(tags))
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900,
+                        help="seconds a task may take before it counts as failed")
     parser.add_argument("--full", action="store_true",
-                        help="run only the full-size proofs (*_full.sby), which CI leaves out")
+                        help="run only the tasks tagged long, which CI leaves out")
     args = parser.parse_args()
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
-    files = [sby for sby in sorted(FORMAL.glob("*/*.sby")) if sby.stem.endswith("_full") == args.full]
-    jobs = [(sby, task) for sby in files for task in tasks_of(sby)]
-
-    # Start the bounded runs first because they take longest
-    jobs.sort(key=lambda job: option(job[0], job[1], "options", "mode") != "bmc")
+    # Select the tasks of this target
+    jobs = [(sby, task) for sby in sorted(FORMAL.glob("*/*.sby")) for task in tasks_of(sby)
+            if ("long" in tags_of(sby, task)) == args.full]
     if not jobs:
         print("formal: no proof found")
         return 1
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda job: prove(job[0], job[1], build), jobs))
 
-    for line, _ in results:
+    # Start the bounded runs first and the short induction steps last
+    jobs.sort(key=lambda job: (kind(*job) == "split" and "step" in tags_of(*job),
+                               option(job[0], job[1], "options", "mode") != "bmc"))
+    start = time.time()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda job: prove(job[0], job[1], build, args.timeout), jobs))
+    wall = time.time() - start
+
+    # Repeat the task lines in order, then sum up by what each task shows
+    print("formal: summary")
+    for line, _, _ in results:
         print(line)
-    failed = sum(1 for _, ok in results if not ok)
-    print(f"formal: {len(results) - failed} of {len(results)} tasks passed")
+    counts = {}
+    for (sby, task), (_, ok, _) in zip(jobs, results):
+        if ok:
+            counts[kind(sby, task)] = counts.get(kind(sby, task), 0) + 1
+    splits = {}
+    for (sby, task), (_, ok, _) in zip(jobs, results):
+        if kind(sby, task) == "split":
+            goals = splits.setdefault(induction(sby, task), [0, 0, 0])
+            goals[0 if "base" in tags_of(sby, task) else 1] += 1
+            goals[2] += 0 if ok else 1
+    for name, (bases, steps, failed) in sorted(splits.items()):
+        verdict = "proved" if bases and steps and not failed else "NOT proved"
+        print(f"formal: {name}: {verdict}, {bases} base and {steps} step tasks, "
+              f"{failed} failed")
+    failed = sum(1 for _, ok, _ in results if not ok)
+    task_time = sum(seconds for _, _, seconds in results)
+    print(f"formal: {counts.get('proved', 0)} proved by k-induction, "
+          f"{counts.get('split', 0)} tasks of split inductions, "
+          f"{counts.get('bounded', 0)} bounded only, {counts.get('cover', 0)} cover")
+    print(f"formal: {len(results) - failed} of {len(results)} tasks passed in {wall:.0f} s "
+          f"on {args.jobs} jobs, {task_time:.0f} s of task time")
     return 1 if failed else 0
 
 

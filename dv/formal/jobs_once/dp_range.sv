@@ -118,8 +118,10 @@ module dp_range_fv
   end
 
   // Issue one recursion step per lane as fol_siso_ctrl does: the outer half on
-  // lane 0 alone, in beat pairs, and at most one backward pass at a time
+  // lane 0 alone, in beat pairs whose second beat repeats the recursion and
+  // the start flags of the first, and never one recursion on both lanes
   logic beat_r;
+  tag_t pair_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_half_start) begin
@@ -127,12 +129,17 @@ module dp_range_fv
     end else if (i_tag[0].valid && cfg.outer) begin
       beat_r <= !beat_r;
     end
+    if (i_tag[0].valid && !i_tag[0].beat) begin
+      pair_tag_r <= i_tag[0];
+    end
   end
 
   always_comb begin
     if (cfg.outer) begin
       assume (!i_tag[1].valid && i_tag[0].beat == beat_r && i_tag[0].rec != REC_IDLE);
-      assume (!i_tag[0].valid || !i_tag[0].beat || !i_tag[0].first);
+      assume (!(i_tag[0].valid && i_tag[0].beat) ||
+              (i_tag[0].rec == pair_tag_r.rec && i_tag[0].first == pair_tag_r.first &&
+               i_tag[0].chain == pair_tag_r.chain && i_tag[0].end_init == pair_tag_r.end_init));
     end
     for (int l = 0; l < NUM_LANES; l++) begin
       assume (!i_tag[l].valid || i_tag[l].rec != REC_IDLE);

@@ -5,13 +5,16 @@ module metric_range_fv
   import fol_siso_pkg::*;
 #(
     parameter  bit MAXSTAR_EN   = 1'b1,
-    parameter  int METRIC_W     = MET_W,
-    parameter  int BRANCH_W     = BR_W,
-    parameter  bit OUTER        = 1'b0,
-    parameter  int LLR_LIMIT    = 31,
-    parameter  int ISI_LIMIT    = 4,
-    parameter  int TABLE_LIMIT  = 2 ** MAXSTAR_W - 1,
-    parameter  int GOAL         = -1,
+    // Sizes and limits have no defaults, so a task whose override is
+    // misspelled stops at elaboration instead of running at another size.
+    // A step task without its goal stops at the goal check below.
+    parameter  int METRIC_W,
+    parameter  int BRANCH_W,
+    parameter  bit OUTER,
+    parameter  int LLR_LIMIT,
+    parameter  int ISI_LIMIT,
+    parameter  int TABLE_LIMIT,
+    parameter  int GOAL         = -2,
     localparam int ALPHA_DATA_W = OUTER_STATES * METRIC_W
 ) (
     input logic                                           i_clk,
@@ -460,6 +463,10 @@ module metric_range_fv
   // Check one goal of the induction step. The registers start free and
   // every lemma is assumed in the first cycle. Goal -1 checks the range in
   // that cycle, and goal n checks lemma n one cycle later.
+  if (GOAL < -1 || GOAL >= LEMMAS) begin : g_bad_goal
+    $error("metric_range_fv: goal %0d is not -1 or a lemma below %0d", GOAL, LEMMAS);
+  end
+
   logic first_r = 1'b1;
 
   always_ff @(posedge i_clk) first_r <= 1'b0;
