@@ -155,7 +155,7 @@ formal:
 
 # Long proofs of the metric range, outside CI
 formal-full:
-	$(PYTHON) dv/formal/run_formal.py --full --timeout 1800 --build $(BUILD)/formal-full --jobs $(JOBS)
+	$(PYTHON) dv/formal/run_formal.py --full --timeout 3600 --build $(BUILD)/formal-full --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

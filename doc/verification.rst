@@ -1302,16 +1302,22 @@ job completes exactly once, an extrinsic value never depends on its own a
 priori input, and an accepted interleaver is a bijection. Each is proved
 with SymbiYosys at the sizes given below. A fourth, the range of the state
 metrics, is proved over whole recursions of the engine datapath at a reduced
-width, and for the inner half also at full width outside CI. All four are
-also checked by concurrent
-assertions in every Verilator test that builds the unit. You run
-the proofs with ``make formal``. It runs every task of every ``.sby`` file
-under ``dv/formal/`` except the full-width ``metric_range_full.sby``, which
-``make formal-full`` runs. It fails on any result other than
-a pass, a timeout or a missing tool included, and prints one line per task
-with its engine and reach. The proofs read the RTL through ``read_slang`` and
-state their properties as one-expression assertions in harness modules of
-their own, because the formal flow takes no implications or sequences. Where
+width for both halves, and for the inner half also at full width. All four
+are also checked by concurrent assertions in every Verilator test that
+builds the unit.
+
+You run the proofs with ``make formal``, which CI runs. It runs every task of
+every ``.sby`` file under ``dv/formal/`` except the tasks tagged ``long``,
+which ``make formal-full`` runs outside CI. Both targets fail on any result
+other than a pass, so an undecided induction (UNKNOWN), a timeout (15 minutes
+a task in ``make formal``, 60 in ``make formal-full``), an error or a missing
+tool fails the run. They print one line per task with its engine and reach,
+then a summary that counts k-induction proofs, bounded runs and cover tasks
+apart. A split induction (see State metrics) is reported as proved only when
+its base task and every step task passed. The proofs read the RTL through
+``read_slang`` and state their properties as one-expression assertions in
+harness modules of their own, because the formal flow takes no implications
+or sequences. Where
 the proof is an induction, the harness adds lemmas, which are assertions that
 are proved along with the property.
 
@@ -1406,27 +1412,52 @@ is not reached within its depth.
      - the same two limits over whole recursions
      - smtbmc bitwuzla, induction split into 19 step tasks (the range and 18
        lemmas) and a base task from reset to depth 5, unbounded
-   * - ``metric_range_outer_*``
+   * - ``metric_range_outer_*`` (``make formal-full``)
      - as above, outer half
      - the same two limits over whole recursions
      - smtbmc bitwuzla, 50 step tasks (the range and 49 lemmas) and a base
        task to depth 5, unbounded
-   * - ``metric_range_full_inner_*`` (``make formal-full``)
+   * - ``metric_range_wide_inner_*`` (``make formal-full``)
      - fol_siso_dp, full width, inner half
      - the same two limits over whole recursions
      - smtbmc bitwuzla, 19 step tasks and a base task to depth 5, unbounded
 
-``make formal`` took 26 minutes with two jobs (``JOBS=2``) on the shared
-8-core machine, for 3,073 seconds of task time, and all 89 tasks passed. The
-71 tasks of the metric range took 2,553 s of that (530 s for the inner half).
-Two of them, ``outer_bwd_level2_2`` and ``outer_bwd_level2_3``, took 460 s and
-448 s while the machine ran at a load average near 15, and 116 s and 111 s
-when run again at a load near 6. In an earlier run of the same tasks the
-whole target took 19.5 minutes and no metric task more than 121 s. The
-longest other tasks were the bounded task of ``siso_ext`` (117 s),
-``jobq_bmc`` (91 s) and the ``siso_ext`` proof (66 s). The eight jobs of CI
-share the same task time, so the run should take about a quarter as long
-there, which was not measured.
+The two targets run these tasks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 36
+
+   * - Target
+     - Tasks
+     - Last run (3 jobs, load average 25 to 40)
+   * - ``make formal`` (CI)
+     - 38: the 18 tasks of ``siso_ext``, ``ilv_bij`` and ``jobs_once``,
+       and the 20 tasks of the inner metric range at 7 bits
+     - 38 passed in 1,638 s, 4,825 s of task time (1,852 s for the metric
+       range, 343 s the longest of its tasks)
+   * - ``make formal-full``
+     - 71: the 51 tasks of the outer metric range at 7 bits and the 20 of
+       the inner metric range at full width
+     - 71 passed in 5,785 s, 17,318 s of task time (11,958 s for the inner
+       half at full width, 5,361 s for the outer half), 2,046 s the longest
+       task (``wide_inner_warm_low``)
+
+The longest task of ``make formal`` is the bounded task of ``siso_ext``
+(812 s in that run), followed by ``jobq_bmc`` (503 s), the ``siso_ext``
+proof (362 s) and the inner metric-range step ``inner_warm_pair1`` (343 s).
+Replaying the measured task times in the runner's order on eight jobs gives
+821 s for the 38 tasks and 815 s for the 18 tasks without the metric range,
+because the metric tasks fit beside the bounded task of ``siso_ext``. On
+three jobs the same replay gives 1,638 s against 1,132 s. The run on the eight jobs of CI was not measured.
+There the tasks share the cores with each other and will take longer than in
+the replay.
+
+An earlier run of ``make formal-full`` with a limit of 30 minutes a task
+failed, because ``wide_inner_warm_low`` and ``wide_inner_warm_top`` timed out
+at a load average near 38. The 60-minute limit is set for that reason. On a
+quieter machine the same inner tasks at full width took 423 s at most.
+
 As a check of the harnesses, ``siso_ext`` fails
 when the inner branch totals take the a priori value, ``ilv_bij`` fails when
 the checker drops its compare with the address written in the previous
@@ -1692,10 +1723,22 @@ lemma one cycle later (``mode bmc`` of depth 2). Task ``*_range`` checks
 range and every lemma from reset to depth 5. Together they show that the
 lemmas hold after reset and that a state that meets all of them meets all of
 them one cycle later, so the lemmas and the range hold in every reachable
-state. The runner reports a step task as one goal of an induction step.
+state. The runner reports a step task as one goal of an induction step, and
+the half as proved only when its base task and all its step tasks passed.
 
-``make formal`` runs the proof at 7 bits (``METRIC_W`` and ``BRANCH_W`` of
-7), and ``make formal-full`` runs the inner half at full width:
+The harness has no defaults for its widths and limits, so every task names
+them with ``-G`` and a misspelled override stops elaboration, because
+``read_slang`` ignores an override whose name matches no parameter. A step
+task also stops if its ``GOAL`` is missing or out of range. Before the design
+is prepared, each task asserts that ``u_dp.met_r`` and ``u_dp.s2_v_r`` have
+the widths of its size (``select -assert-count``), which shows that the
+widths reached the datapath. The overrides of the other tasks (``DEPTH`` of
+``jobq_bmc`` and ``jobq_live``, ``RING_UNITS`` of ``spill_pos``) were checked
+once against the parameters that slang elaborated.
+
+``make formal`` runs the inner half at 7 bits (``METRIC_W`` and ``BRANCH_W``
+of 7). ``make formal-full`` runs the outer half at 7 bits and the inner half
+at full width. The outer half at full width is in neither target:
 
 .. list-table::
    :header-rows: 1
@@ -1707,15 +1750,15 @@ state. The runner reports a step task as one goal of an induction step.
      - Largest inner sum
      - Outer L, C
      - Largest outer sum
-   * - 7 bits, ``make formal``
+   * - 7 bits
      - 63
-     - 4, 1, 2
+     - 4, 1, 2 (``make formal``)
      - 49
-     - 3, 2
+     - 3, 2 (``make formal-full``)
      - 62
-   * - 10 bits, ``make formal-full``
+   * - 10 bits
      - 511
-     - 31, 4, 15
+     - 31, 4, 15 (``make formal-full``)
      - 360
      - 25, 15, not closed
      - 510
@@ -1726,14 +1769,12 @@ is 78 % of the top against 70 %, the ISI weight is a quarter of L against
 4/31, and the outer sum is one unit below the top at both sizes. Because
 every bound is a sum of a fixed number of branch values and corrections, the
 7-bit proof carries over to any width at which the largest sum fits. The
-full-width run checks that directly for the inner half. ``make formal-full``
-took 20 minutes with two jobs for 2,436 s of task time, and all 20 tasks
-passed, the longest in 423 s (``inner_warm_low``). The same tasks for the
-outer half at full width with L = 25 were started and stopped: the base task,
-the range and 12 lemmas passed within 4 minutes each, while
+full-width run checks that directly for the inner half. The same tasks for
+the outer half at full width with L = 25 were run once by hand and stopped:
+the base task, the range and 12 lemmas passed within 4 minutes each, while
 ``outer_fwd_level1``, ``outer_fwd_level2_1`` and ``outer_fwd_level2_3`` did
-not finish within the runner's 15 minutes. The outer half is therefore proved
-at 7 bits only, and its full width rests on the argument above.
+not finish within 15 minutes. The outer half is therefore proved at 7 bits
+only, and its full width rests on the argument above.
 
 At full width the outer bounds need 18L + 4C ≤ 511, that is L ≤ 25, while the
 extrinsic store allows ±31. At ±31 the range does not hold for every
@@ -1750,7 +1791,27 @@ does not hold for those generators. For the default generators at ±31 it is
 not proved.
 
 Task ``dp_range_bmc`` is older and stays as a bounded check. It runs the same
-datapath at full width with ±31 in both halves from reset to depth 6.
+datapath at full width from reset to depth 6, with both halves and ±31 as the
+limit of every channel and a priori value, which the induction above does not
+cover for the outer half. It states its rules at the datapath's tag input,
+two cycles ahead of the ACS stage, and assumes the following:
+
+* Reset is applied in the first cycle only. The job fields (the half type
+  included) and the max* table are held after it, the ISI weight stays
+  within ±4 and every max* entry is at most 15.
+* Every entry from an input buffer or the window memory holds channel and a
+  priori values within ±31.
+* A valid step never names the idle recursion, the two lanes never run the
+  same recursion in one cycle, and no step is issued in the cycle of a half
+  start.
+* In an outer half lane 1 stays idle, the tag of lane 0 never names the idle
+  recursion, and its beat alternates with every valid step, starting at 0
+  after reset and at each half start. The second beat of a pair repeats the
+  recursion and the first, chain and end flags of the first beat, as
+  fol_siso_ctrl issues them, so the first step of a pass carries its first
+  flag on both beats.
+
+The steps, entries and flags are otherwise free, as in the induction.
 
 In simulation ``a_ref_live`` in fol_siso_dp and ``a_metric_top`` in
 ``dv/sva/fol_siso_dp_sva.sv`` check the same two limits on every step of

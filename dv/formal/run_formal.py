@@ -63,12 +63,24 @@ def prove(sby, task, build, timeout):
     print(f"formal: running {sby.relative_to(ROOT)} {task or ''}".rstrip(), flush=True)
     start = time.time()
     try:
-        result = subprocess.run(cmd, cwd=sby.parent, capture_output=True, text=True, timeout=timeout)
-        log = result.stdout
-    except subprocess.TimeoutExpired:
-        log = "DONE (TIMEOUT"
+        proc = subprocess.Popen(cmd, cwd=sby.parent, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True)
     except FileNotFoundError:
+        proc = None
         log = "DONE (NOSBY"
+    if proc:
+        try:
+            log = proc.communicate(timeout=timeout)[0]
+        except subprocess.TimeoutExpired:
+            # Stop sby with SIGTERM, because it then stops its engines, which
+            # run in process groups of their own and would outlive a SIGKILL
+            proc.terminate()
+            try:
+                proc.communicate(timeout=60)
+            except subprocess.TimeoutExpired:
+                proc.kill()
+                proc.communicate()
+            log = "DONE (TIMEOUT"
     seconds = time.time() - start
     done = re.search(r"DONE \((\w+)", log)
     verdict = done.group(1) if done else "ERROR"

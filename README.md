@@ -92,7 +92,7 @@ make ci PYTHON=build/venv/bin/python
 | `make lint` | Verilator `-Wall` and slang on the default and the lean build, waivers in `syn/lint_waivers.vlt` and inline, each with its reason |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make ram-report` | lists every RAM wrapper by unit with its macro mapping, and fails above 160,000 logical bits |
-| `make formal` | the SymbiYosys proofs of the three correctness properties and of the state-metric range at 7 bits, by induction and bounded from reset |
+| `make formal` | the SymbiYosys proofs of the three correctness properties by k-induction, with bounded runs from reset, and the inner half of the state-metric range at 7 bits as an induction split into one task per lemma. It fails on any task that does not pass, an undecided one or a timeout included, and leaves out the tasks tagged `long` (see `make formal-full`) |
 | `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores, with line, branch, toggle and user coverage counted |
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
 | `make mutants` | the 28 mutants of the CI sample against their unit tests (two rows on lines of the earlier fol_acq left the table with their lines), and the equivalence proofs of its survivors (see `dv/mutants/mutants.tsv`) |
@@ -113,7 +113,7 @@ These targets run outside CI:
 | `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
 | `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
 | `make mutants-all` | the whole mutant campaign (the CI sample and 158 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
-| `make formal-full` | the state-metric range proof of the inner half at full width (`doc/verification.rst`, State metrics) | 20 minutes on 2 jobs |
+| `make formal-full` | the state-metric range proofs that CI leaves out, the outer half at 7 bits and the inner half at full width (Verification, State metrics), failing on any task that does not pass | 96 minutes on 3 jobs of a busy machine |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
@@ -184,8 +184,8 @@ cover points in `dv/sva/*_cov.sv`.
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
 | CI sample of 28 mutants | every survivor explained | 20 killed, 7 proved equivalent, 1 waived | `make mutants` |
-| Correctness properties | proved | 89 of 89 tasks pass: seven proofs by k-induction (unbounded), the state-metric range at 7 bits as an induction split into 69 step tasks and two base tasks from reset (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
-| State-metric range of the inner half at full width | proved | 20 of 20 tasks pass, an induction split into 19 step tasks and a base task from reset | `make formal-full` |
+| Correctness properties and the inner state-metric range at 7 bits | proved | 38 of 38 tasks pass: seven proofs by k-induction (unbounded), the metric range as an induction split into 19 step tasks and a base task from reset (unbounded), nine bounded runs from reset that are checks and not proofs, and two cover tasks, with the bounds and reductions in Verification, Formal proofs. 1,638 s on 3 jobs of a busy machine | `make formal` |
+| State-metric range of the outer half at 7 bits and of the inner half at full width | proved | 71 of 71 tasks pass: two inductions split into one task per lemma, the outer half at 7 bits (50 step tasks and a base task from reset) and the inner half at full width (19 step tasks and a base task), unbounded. 5,785 s on 3 jobs of a busy machine | `make formal-full` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
 The link figures come from the bit-exact model. Eb/N0 counts the energy of
@@ -331,21 +331,21 @@ meet the same budget when joined (`doc/layout.rst`).
   depth 14 for any ring size). One planted fault there is caught by the proof
   only. `siso_ext` still takes the metrics as free inputs.
 - The state-metric range is proved over whole recursions of the real
-  datapath at 7 bits in `make formal`, with the steps, buffers and window
-  memory free under stated assumptions, and for the inner half also at full
-  width in `make formal-full`. The outer half at full width rests on the
-  argument that carries the 7-bit proof over, because three of its step
-  tasks did not finish within 15 minutes. Its bounds fit the full width only
-  for a priori values within ±25, against ±31 from the extrinsic store. At
-  ±31 an outer metric saturates at the top with some generator pairs (with
-  20 and 20 octal and every a priori value at −31 the reference model
-  saturates after five steps), so the range claim of the specification
-  fails for them. The saturation is specified, so RTL and model agree. For
-  the default generators at ±31 the outer range is not proved. The 71 tasks
-  of the proof add 30 to 43 minutes of task time to `make formal`, which
-  took 19.5 and 26 minutes on two jobs in two runs (6.5 minutes before), and
-  two of its tasks took over 7 minutes on a heavily loaded machine against
-  2 minutes otherwise. The time on the eight jobs of CI was not measured.
+  datapath, with the steps, buffers and window memory free under stated
+  assumptions. `make formal` proves only the inner half at 7 bits. It leaves
+  the outer half at 7 bits and the inner half at full width to
+  `make formal-full`, whose 71 tasks took 17,318 s of task time. The outer half at
+  full width is proved by neither target, because three of its step tasks
+  did not finish within 15 minutes, and rests on the argument that carries
+  the 7-bit proof over. Its bounds fit the full width only for a priori
+  values within ±25, against ±31 from the extrinsic store. At ±31 an outer
+  metric saturates at the top with some generator pairs (with 20 and 20
+  octal and every a priori value at −31 the reference model saturates after
+  five steps), so the range claim of the specification fails for them. The
+  saturation is specified, so RTL and model agree. For the default
+  generators at ±31 the outer range is not proved and is checked only by
+  `dp_range_bmc`, from reset to depth 6. The time of `make formal` on the
+  eight jobs of CI was not measured.
 - Layout: fol_out, fol_ilv and fol_jobq are laid out and pass. fol_siso missed the
   port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
   once its clock tree of about 350 ps was built. Both came from the loader's
