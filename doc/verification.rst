@@ -573,14 +573,13 @@ Mutants
 
 The strength of the tests is measured with deliberate one-line faults in the
 RTL, called mutants. ``dv/mutants/mutants.tsv`` lists them, one row each, with
-the unit, the operator kind, the old and new text of the line and the tests
-that must catch it. Every mutant is applied to a copy of ``rtl/`` and never to
-the product. The table holds two sets:
-
-* the CI sample, M01 to M31 (``in_ci`` is ``yes``), which ``make mutants``
-  runs in CI against the unit tests;
-* the campaign, M32 onwards, drawn from every RTL file outside the front end,
-  which ``make mutants-all`` runs outside CI together with the sample.
+the unit, the operator kind, the old and new text of the line, the test and
+cocotb case that kill it, and how a row that no test kills is closed. Every
+mutant is applied to a copy of ``rtl/`` and never to the product.
+``make mutants`` runs every row of the table in CI, and ``make mutants-all``
+runs the staged campaign that finds the test of each row.
+The first draw holds M01 to M31, the campaign over the units outside the
+front end M32 to M191, and the front-end campaign M192 to M264.
 
 Drawing the lines
 ~~~~~~~~~~~~~~~~~
@@ -672,26 +671,298 @@ committed before any of its rows was run.
      - 2 each
 
 The front-end units fol_acq, fol_sync, fol_fade and fol_mf, and fol_cordic,
-which only fol_acq instantiates, are not in this draw because their RTL is
-being reworked. They will get a later draw with ``--units`` that only adds
-rows, once their lines are settled. Until then their only mutants are those
-of the CI sample.
+which only fol_acq instantiates, were left out of this draw while their RTL
+was reworked. They were drawn later with ``--units`` (see Front-end
+campaign).
 
 A row leaves the table only if it does not build or its line is gone, and it
 is then moved to ``dv/mutants/removed.tsv`` with the reason. Later draws only
 add rows and never reuse an id. After an edit moves lines,
 ``dv/mutants/mutants.py relocate`` follows each row to the line of its unit
 that still holds its old text, and ``relocate --remove`` moves the rows whose
-line is gone. M80 and M122 have left the table in this way. M122 went when
-the fol_siso loader took its free test from a register for the port budget.
+line is gone. A row whose line was rewritten comes back as an extra row with
+its own id and the same fault when another line of its unit now does the same
+job (see Rows added back).
+
+The table has changed in these ways since the first draw:
+
+* M15, a condition of the fade neighbour term in fol_fade, left when that
+  term was rewritten for the smoothed fade estimate, and M31 was drawn in its
+  place. No line of the present fol_fade does its job, and it is listed in
+  ``removed.tsv``.
+* M27 and M31 left with the fol_acq lines they changed when the two-stage
+  acquisition replaced them. M27 came back on the divider of
+  fol_acq_vertex (see Rows added back).
+* M80 left when the fetch unit of fol_jobq lost its header line, and M122
+  when the fol_siso loader took its free test from a register for the port
+  budget. Both came back on the lines that now do those jobs.
+* M77 sits on one of two identical lines of fol_jobq_fetch
+  (``err_r <= 1'b0;``, in the reset branch and in the start branch). An
+  edit that removed lines above them left the row's line number on the
+  start branch, whose text matched, so the move went unnoticed, and
+  ``relocate`` later kept the row there as the nearer of the two. The
+  mutant is a different fault there, and its proof fails. The row was put
+  back on the reset line it was drawn on, where the proof holds.
+
+A row's old text is checked, not its place, so check a moved row by hand
+when its old text appears more than once in its file.
 
 Running them
 ~~~~~~~~~~~~
 
-Each mutant is applied to its own copy of ``rtl/`` and run in two stages,
-each with ``pytest -x`` so that the first failure ends it:
+``make mutants`` closes every row of the table, and ``make ci`` runs it. A
+row is closed in one of three ways, and its ``known`` column says which.
 
-#. the tests in its row's ``test`` column, which are the unit's own tests;
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Closure
+     - ``known`` column
+     - What ``make mutants`` does
+   * - Killed
+     - empty, or ``killed by ...`` for a test added for the row
+     - applies the mutant to a copy of ``rtl/`` and runs the row's own test
+       on it
+   * - Proved equivalent
+     - ``equivalent: proved by ...``
+     - runs the row's proof (see Equivalence proofs below)
+   * - Waived
+     - ``waived: ...`` with the reason
+     - runs nothing and counts the row as waived
+
+The ``test`` column of a killed row holds the pytest node id of its test, and
+the ``case`` column the cocotb test case within it (``module.case``). The
+runner in ``dv/common`` passes the case to cocotb through ``FOL_TESTCASE``,
+so only that case runs. A row with an empty case runs the whole node.
+
+A row counts as killed only if its test fails after the build finished,
+whether by a wrong value, an assertion or the cycle watchdog of the
+testbench, and, when a case is named, only if that case ran. A build error,
+a test that passes and a run past the wall-clock limit (``--timeout``,
+900 s) leave the row not closed. So does any other text in ``known``, such
+as a known issue. The run fails on a row that is not closed and on more than
+two waived rows.
+
+At the end the run prints, per unit and in total, how many rows are killed,
+proved equivalent, waived and not closed, and then every row that is not
+closed with its verdict. The verdicts also go to
+``build/mutants/results.tsv`` and the log of each mutant to
+``build/mutants/<id>/test.log``. Where ``ccache`` is installed, the mutants
+share compiled objects through ``build/mutants/ccache``: the Verilator
+runtime and every generated file that a mutant leaves unchanged. ``.ci/run``
+installs it. Without it the run gives the same verdicts, only more slowly.
+
+.. code-block:: text
+
+   make mutants PYTHON=/path/to/venv/bin/python
+   make mutants PYTHON=/path/to/venv/bin/python JOBS=3
+   python3 dv/mutants/mutants.py run --only M40 M41
+   python3 dv/mutants/mutants.py run --units fol_spill --jobs 3
+
+The whole table was run with ``mutants.py run --jobs 3``, the command of
+``make mutants`` with ``JOBS=3``, from an empty ``ccache`` folder on the
+8-core machine while other jobs held it at a load of 30 to 40. It closed the
+186 rows in 2,010 s (34 minutes). The rows took 5,940 s together, so 8
+workers need about 12 minutes and 2 workers about 50 minutes if the rows
+share the workers evenly. ``make mutants`` with ``JOBS=8`` and a run
+without ``ccache`` were not timed. The build time below is that of the
+row's testbench, and the slowest build of each is the first one, before
+``ccache`` holds its unchanged files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 26 16 20
+
+   * - Rows
+     - Count
+     - Build, median (range)
+     - Row, median
+     - Rows together
+   * - Killed by a top-level test
+     - 11
+     - 125 s (60 to 315 s)
+     - 147 s
+     - 2,117 s
+   * - fol_siso
+     - 37
+     - 20 s (11 to 108 s)
+     - 30 s
+     - 1,306 s
+   * - fol_spill
+     - 28
+     - 10 s (7 to 20 s)
+     - 16 s
+     - 490 s
+   * - fol_regs
+     - 18
+     - 12 s (9 to 49 s)
+     - 17 s
+     - 462 s
+   * - fol_jobq
+     - 21
+     - 9 s (7 to 17 s)
+     - 13 s
+     - 375 s
+   * - fol_ilv
+     - 12
+     - 7 s (4 to 58 s)
+     - 10 s
+     - 172 s
+   * - fol_out
+     - 14
+     - 6 s (5 to 10 s)
+     - 10 s
+     - 165 s
+   * - fol_mf, fol_fade
+     - 5
+     - 8 s (7 to 47 s)
+     - 35 s
+     - 228 s
+   * - fol_ingress, fol_div, fol_fifo and the RAM wrappers
+     - 15
+     - 6 s (4 to 14 s)
+     - 8 s
+     - 131 s
+   * - Equivalence proofs
+     - 17
+     - none
+     - 7 s
+     - 494 s
+
+The top-level rows and then the proofs are started first, because they take
+longest. A row of the top level runs a single test case of ``fol_tb_top``,
+and every unit row a single case of its unit's testbench, except M67, whose
+case kills only after the earlier cases of ``test_jobq``.
+
+That run gave the counts below. The 7 rows not closed then were M48, M53,
+M128, M129, M140, M141 and M174. All but M129 have since been killed or
+proved equivalent, and M129 is the second waived row after M25.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Unit
+     - Rows
+     - Killed
+     - Proved equivalent
+     - Waived
+     - Not closed
+   * - fol_siso
+     - 45
+     - 37
+     - 4
+     - 0
+     - 4
+   * - fol_spill
+     - 37
+     - 31
+     - 4
+     - 1
+     - 1
+   * - fol_jobq
+     - 22
+     - 21
+     - 1
+     - 0
+     - 0
+   * - fol_regs
+     - 21
+     - 21
+     - 0
+     - 0
+     - 0
+   * - fol_ilv
+     - 19
+     - 12
+     - 5
+     - 0
+     - 2
+   * - fol_out
+     - 16
+     - 14
+     - 2
+     - 0
+     - 0
+   * - fol_ingress
+     - 7
+     - 7
+     - 0
+     - 0
+     - 0
+   * - fol_fade
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+   * - fol_top
+     - 3
+     - 3
+     - 0
+     - 0
+     - 0
+   * - fol_axi_wr_arb
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_div
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_fifo
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_mf
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_ram_1r1w
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_ram_sp
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
+   * - fol_acq
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+   * - All
+     - 186
+     - 161
+     - 17
+     - 1
+     - 7
+
+Finding the tests
+~~~~~~~~~~~~~~~~~
+
+``make mutants-all`` runs the staged campaign outside CI
+(``mutants.py campaign --top --record``) and writes the test of every row
+that it kills into the table. Each mutant is applied to its own copy of
+``rtl/`` and run in two stages, each with ``pytest -x`` so that the first
+failure ends it:
+
+#. the unit's own tests, fast ones first, followed by the row's own test if
+   that is another one;
 #. if it survives and its row gives no reason, the top-level tests that touch
    the unit, in the full build.
 
@@ -709,40 +980,60 @@ each with ``pytest -x`` so that the first failure ends it:
    * - fol_spill, fol_out
      - ``interleaved_channels``, ``spill_slverr``, ``axi_error_responses``
    * - fol_regs
-     - ``test_regs_top``, ``test_regs_top_commit``, ``profile_commit``
+     - ``test_regs_top``, ``profile_commit``, ``test_regs_top_commit``
    * - fol_ingress
      - ``interleaved_channels``, ``channel_reset_in_burst``
    * - fol_fifo, fol_ram_sp
      - ``interleaved_channels``
+   * - fol_acq, fol_cordic
+     - ``interleaved_channels``, ``interleaved_awgn``, ``false_alarm``,
+       ``guard_range_edges``, ``false_candidate_near``, ``acquisition_edges``
+   * - fol_sync
+     - ``interleaved_channels``, ``interleaved_awgn``, ``acquisition_edges``,
+       ``doppler_rate_max``
+   * - fol_fade
+     - ``interleaved_channels``, ``interleaved_awgn``, ``clarke_faded``
+   * - fol_mf
+     - ``interleaved_channels``, ``interleaved_awgn``, ``llr_saturation``
 
 fol_axi_wr_arb and fol_top have no unit tests, so their first stage is the
 fol_spill set, with ``channel_reset_in_decoder`` added for fol_top. fol_div is
 used only by front-end units, so its mutants run against
-``dv/tests/mf/test_div.py`` alone.
+``dv/tests/mf/test_div.py`` alone. The order of the first stage is set in
+``UNIT_TESTS`` of ``mutants.py``, and each node runs in its own pytest call
+so that the order holds. ``test_div.py`` runs before ``test_mf``, and the
+ingress test with five front-end stages before the one with four. The whole
+``test_siso`` runs first in its folder although it is the longest node,
+because its first case (``k64_no_pilots``) is the shortest and CI runs only
+the recorded case. The first stage of fol_cordic is ``dv/tests/acq``. The
+top-level tests of the front-end units leave out the
+cases that are strict expected failures, because a mutant that turns one of
+them into a pass would count as a kill.
 
-A mutant is killed when a test fails after its build finished, whether by a
-wrong value, an assertion or the cycle watchdog of the testbench. A build
-error is never a kill, and ``run --remove``, which ``make mutants-all``
-passes, moves the row to ``removed.tsv``. A stage that runs past
-its wall-clock limit (``--timeout``, 2,400 s) is not a kill either and is
-reported as a time-out.
+
+With ``--record`` the first failing pytest node and the first failing cocotb
+case in its log are written into the row's ``test`` and ``case`` columns. The
+case is then run again on its own and kept only if it kills alone, because
+an earlier case of the same simulation can leave the state that the failure
+needs. Otherwise the row keeps the whole node. Commit the table after the
+campaign. A build error is never a kill, and ``--remove``, which
+``make mutants-all`` passes, moves the row to ``removed.tsv``. A stage that
+runs past its wall-clock limit (``--timeout``, 2,400 s) is reported as a
+time-out.
 
 .. code-block:: text
 
-   make mutants PYTHON=/path/to/venv/bin/python
    make mutants-all PYTHON=/path/to/venv/bin/python JOBS=3
    make mutants-all PYTHON=/path/to/venv/bin/python JOBS=3 MUTANT_ARGS=--resume
-   python3 dv/mutants/mutants.py run --all --top --only M40 M41
-   python3 dv/mutants/mutants.py report --all
+   python3 dv/mutants/mutants.py campaign --top --record --only M40 M41
+   python3 dv/mutants/mutants.py report
 
-Every verdict is appended to ``build/mutants/results.tsv`` as it comes, so
+Every verdict is appended to ``build/mutants/campaign.tsv`` as it comes, so
 ``--resume`` goes on with the rows that have none and sends the unit-stage
 survivors of an earlier run without ``--top`` on to the top stage. The report
 prints the kill rate per unit, which is the killed rows over the killed and
 surviving ones, and then every row that was not killed. It fails while a
-survivor has no reason in its row or a row has not been run. The log of each
-mutant is ``build/mutants/<id>/test.log``. Where ``ccache`` is installed, the
-runs share the compiled Verilator runtime through it.
+survivor has no reason in its row or a row has not been run.
 
 Every survivor must be closed in one of four ways, and its row's ``known``
 column says which:
@@ -755,16 +1046,18 @@ column says which:
 * a known issue with its reason, which the README lists
   (``known issue: ...``).
 
-CI sample
-~~~~~~~~~
+Only the first three close a row in ``make mutants``. A known issue is
+counted as not closed there, so CI fails until the row gets a test, a proof
+or one of the two waivers.
 
-The sample is the first draw of 30 rows, half of them control lines, from all
-units including the front end. M15 (a condition of the fade neighbour term in
-fol_fade) left the table when that term was rewritten for the smoothed fade
-estimate, and M31 was drawn in its place. M27 and M31 left with the
-fol_acq lines they changed when the two-stage acquisition replaced them, so
-the sample has 28 rows. ``make mutants`` runs the sample against the unit
-tests only, followed by the equivalence proofs of its rows.
+First draw
+~~~~~~~~~~
+
+The first draw has 30 rows, half of them control lines, from all units
+including the front end. After the changes listed under Drawing the lines,
+29 of them are left (M01 to M30 without M15, with M27 back on its new line). Before the whole table
+ran in CI, ``make mutants`` ran only these rows, against the unit tests and
+then the proofs of their survivors.
 
 The unit tests killed 19 of the first 30 rows. Two tests in
 ``dv/tests/fade/test_fade.py`` kill two more:
@@ -779,13 +1072,14 @@ The unit tests killed 19 of the first 30 rows. Two tests in
   them.
 
 Both compare every token with the model. The remaining nine rows survive and
-carry their reason in the table. The sample was run again after the campaign
-(``mutants.py run``, the first step of ``make mutants``), on the RTL with the
-RAM mapping change of fol_jobq, and gave the same verdicts: 21 killed and the
-nine rows below explained. On the two-stage acquisition the 28 rows left give
-20 killed and eight explained. M27 (proved equivalent) and M31 (killed) are
+carry their reason in the table. These rows were run again after the
+campaign, on the RTL with the RAM mapping change of fol_jobq, and gave the
+same verdicts: 21 killed and the nine rows below explained. On the two-stage
+acquisition the 28 rows left give 20 killed and eight explained. M27 (proved equivalent) and M31 (killed) are
 gone with their lines, and the row of M29 below was proved again on its new
-line.
+line. With M27 back on fol_acq_vertex, the two steps of ``make mutants``
+(``mutants.py run`` and ``equiv.py``, two mutants at a time) give 20 killed
+and nine explained on the 29 rows, and all eight proofs of the sample pass.
 
 .. list-table::
    :header-rows: 1
@@ -824,22 +1118,37 @@ line.
      - Equivalent, proved. The flag set for the completion entry is cleared
        in ``OUT_ADDR`` before any state reads it.
    * - M27
-     - fol_acq ``div_neg_r``
-     - Left the table with its line, which the two-stage acquisition
-       removed. On the earlier rules it was proved equivalent, because the
-       quotient is 0 until the first division starts.
+     - fol_acq_vertex ``neg_r``
+     - Equivalent, proved. The offset is 0 until the first start, because
+       the quotient is, and every start reloads the sign.
    * - M29
      - fol_acq ``cross_r``
      - Equivalent, proved. The candidate view is stored only in
        ``CYC_CAPTURE``, one cycle after the threshold decision reloads
        ``cross_r``.
 
+Recorded tests
+~~~~~~~~~~~~~~
+
+The ``test`` and ``case`` columns of the table come from
+``mutants.py campaign --top --record --jobs 3`` over the 161 rows that are
+closed by a test. The 17 proved rows, the waived M25 and the 7 known issues
+were not run. All 161 rows were killed, 158 by the unit stage and 3 by the
+top stage (M109, M110 and M111 of fol_regs, by ``test_regs_top``), and none
+failed to build or ran into the wall-clock limit. The run took 62 minutes on
+3 workers of the shared 8-core machine. The case of every row kills on its
+own except that of M67, which keeps the whole ``test_jobq``.
+
+Most rows are killed by the first case of their unit's testbench, such as
+``k64_no_pilots`` for 36 of the 37 fol_siso rows.
+
 Campaign results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``dv/mutants/mutants.py run --all --top``, the
-run step of ``make mutants-all``, with two or three mutants at a time on the
-shared 8-core machine. All 160 rows were run, and none failed to build or ran
+The figures below come from the first staged campaign, with two or three
+mutants at a time on the shared 8-core machine. The script then ran the same
+two stages with the unit folders in their plain order, and wrote no tests
+into the table. All 160 rows were run, and none failed to build or ran
 into the wall-clock limit. The unit tests killed 133 of them and the
 top-level tests 3 more, and 24 survived both stages, a kill rate of 85.0 %.
 
@@ -853,13 +1162,12 @@ The kill rate counts the first verdict of each row, before any test was added
 for a survivor. fol_axi_wr_arb and fol_top have no unit tests, so their
 first-stage kills are top-level tests counted in the unit-test column.
 
-Of the 24 survivors, 10 are proved equivalent, 7 are killed by tests added for
-them, and 7 are known issues with their reasons. No row of the campaign is
-waived. Counting the seven rows that the new tests kill, the tests kill 143
-of the 150 rows that are not proved equivalent. M71, M180, M186 and M188 were
-run again on their own once their tests existed
-(``mutants.py run --all --only M71 M180 M186 M188``), and all four were
-killed.
+Of the 24 survivors, 12 are proved equivalent, 7 are killed by tests added for
+them, 1 (M174) is killed by the unit tests since the RAM wrappers show noise
+outside the cycle after a read, and 4 are known issues with their reasons. No
+row of the campaign is waived. Counting these eight rows, the tests kill 144
+of the 148 rows that are not proved equivalent. M71, M180, M186 and M188 were
+run again on their own once their tests existed, and all four were killed.
 
 .. list-table::
    :header-rows: 1
@@ -996,12 +1304,11 @@ mutant, where it fails.
        flush runs, and each flush starts by clearing it.
    * - M48
      - fol_ilv ``fl_chk_r``
-     - Known issue. In the first cycle after reset the mutant writes 0 to
-       address 0 of the decision RAM and folds one byte into the CRC. The
-       first flush of every job rewrites that address before fol_out
-       reads it, and the next half start reloads the CRC, so no test can
-       see the difference. The proof flow compares RAM inputs and cannot
-       show this.
+     - Killed by the unit tests through the assertion
+       ``a_flush_read_valid`` of fol_ilv, which came after the campaign run.
+       In the first cycle after reset the mutant compares and writes a
+       decision byte that was never read, which breaks the read timing of
+       the decision bank, so the first test fails at once.
    * - M49
      - fol_ilv ``crc_r``
      - Equivalent, proved. Every half start reloads the CRC before an
@@ -1012,10 +1319,12 @@ mutant, where it fails.
        2,352 once the sweep is done, so ``>`` and ``>=`` agree.
    * - M53
      - fol_ilv_chk ``chk_prev_r``
-     - Known issue. A set with pi(x+1) = pi(x) also has pi(x-1) =
-       pi(x+2), or a later pair when x is 0, which the map read catches.
-       The mutant therefore only moves the cycle of a refusal, and no
-       test checks that cycle beyond the limit of 2N + 8 cycles.
+     - Killed by the new unit test ``refusal_follows_first_repeat``. The
+       specification refuses a set as soon as a position is marked twice,
+       so sets of one K, D and P whose first repeat falls on the same j
+       must be refused in the same cycle, and a later j must be refused
+       later. Without the bypass, a repeat at pi(j) = pi(j - 1) is only
+       caught at a later j.
    * - M67
      - fol_jobq ``ord_abort_r``
      - Killed by the new unit test ``abort_mark_survives_later_entry``,
@@ -1041,25 +1350,24 @@ mutant, where it fails.
        reset and reaches the window buffer only with its write enable.
    * - M128
      - fol_siso_ctrl ``avail``
-     - Known issue, not proved. By reading, the mutant can hold back a
-       forward pass of lane 1 while lane 0 works on a later window. Every
-       half of the budget tests takes as many cycles with the mutant as
-       without it, and their sizes include every row of the cycle table in
-       the decoder section of the specification, so no stated cycle moves.
+     - Equivalent, proved (``m128.sby``) for halves of 1 to 2,352 spilled
+       symbols. Lane 1 starts a forward pass only behind the loader and
+       never waits for the write pointer, so the gate of the mutant gives
+       the same answer wherever it is read.
    * - M129
      - fol_siso_ctrl ``lane_buf_r``
-     - Known issue. Proved equivalent only at the ports of fol_siso_ctrl,
-       see below.
+     - Waived. Proved equivalent only at the ports of fol_siso_ctrl, see
+       Waivers of mutants.
    * - M140
      - fol_siso_dp ``met_r``
-     - Known issue, not proved. Each recursion loads its metric set when
-       it starts, so the reset value is probably never read, but the
-       induction of depth 1 fails without invariants on which sets are
-       live, and none were written.
+     - Equivalent, proved (``dp_reset.sby``). A recursion starts from
+       fixed metrics, from the forward start loaded after each half start,
+       or from a set that a pass of the same half has written, so no step
+       reads the reset value.
    * - M141
      - fol_siso_dp ``cor_r``
-     - Known issue, not proved, for the same reason as M140. The
-       correction sets are loaded with the metric sets.
+     - Equivalent, proved (``dp_reset.sby``), for the same reason as M140.
+       The correction sets are loaded with the metric sets.
    * - M151
      - fol_siso_out ``ou3_a1_r``
      - Equivalent, proved. The register is reloaded in every cycle after
@@ -1078,12 +1386,14 @@ mutant, where it fails.
        reset.
    * - M174
      - fol_spill_ring admission load
-     - Known issue. The mutant loads the admitted entry at op step 2
-       instead of 1, while the ring read data is still held, so the offer
-       comes one cycle later. A channel reset commits in slot phase 18,
-       and op steps 1 and 2 fall in phase 13 or earlier or at the slot
-       boundary, so the aborted flag is the same. The specification states
-       no cycle for an admission, so no test can hold the unit to it.
+     - Killed by the unit tests. The mutant loads the admitted entry at op
+       step 2, two cycles after its read of the ring-state RAM, and the RAM
+       wrappers show noise outside the cycle after a read. The entries of
+       ``pending_slots_and_drop`` and four other tests of
+       ``dv/tests/spill`` then differ from the model. The row survived the
+       campaign, which ran on wrappers that held their read data. There the
+       mutant only offered each admitted entry one cycle later, because no
+       other read of that RAM can start at op step 1.
    * - M176
      - fol_spill_ring ``op_ch_r``
      - Equivalent, proved. Every ring operation loads its channel when it
@@ -1109,12 +1419,15 @@ mutant, where it fails.
      - Killed by the new top-level test ``reset_in_apb_access``, which
        asserts ``i_rst_n`` in the access phase of an APB read.
 
-The eight open rows were run again one by one on the RTL with the width
-parameters of the engine datapath (``mutants.py run --all --only M48 M53
-M128 M129 M140 M141 M151 M174``, two at a time), and once more after the
+The eight open rows were run again on their own through their unit tests on
+the RTL with the width parameters of the engine datapath, two at a time, and
+once more after the
 per-unit configuration ports were merged. Each survived its unit tests both
 times, and the top stage was skipped because every row carries its reason.
-The times below are those of the second run.
+The times below are those of the second run. These runs came before the RAM
+wrappers showed noise outside the cycle after a read. M174 was run again on
+its own on the present RTL (``mutants.py run --all --only M174``) and was
+killed by its unit tests in 114 s.
 
 .. list-table::
    :header-rows: 1
@@ -1135,7 +1448,7 @@ The times below are those of the second run.
    * - M128
      - ``dv/tests/siso``
      - 256 s
-     - survived, known issue
+     - survived, proved equivalent
    * - M129
      - ``dv/tests/siso``
      - 225 s
@@ -1143,11 +1456,11 @@ The times below are those of the second run.
    * - M140
      - ``dv/tests/siso``
      - 206 s
-     - survived, known issue
+     - survived, proved equivalent
    * - M141
      - ``dv/tests/siso``
      - 221 s
-     - survived, known issue
+     - survived, proved equivalent
    * - M151
      - ``dv/tests/siso``
      - 224 s
@@ -1157,19 +1470,241 @@ The times below are those of the second run.
      - 90 s
      - survived, known issue
 
-For M53, M128 and M174 a test was looked for first. The specification
-states the refusal of a repeated position only as coming within 2·N + 8
-cycles of the check's start, and no cycle for an admission. For M128 the
+Both runs were made on RTL without the read-timing assertions. Run again on
+the present RTL (``mutants.py run --all --only M48 M53``), M48 is killed by
+``a_flush_read_valid`` and M53 by its new test, each within 30 s.
+
+For M128 a test was looked for first. The
 engine testbench counted the cycles of every half of the budget tests on the
 mutant, and they equal those of the design, so the cycle table of the
-decoder section does not catch it either.
+decoder section does not catch it either. M128 was then proved equivalent.
+
+Rows added back
+~~~~~~~~~~~~~~~
+
+M15, M27, M80 and M122 left the table when edits rewrote their lines, and
+each was checked against the present RTL of its unit. Where a line now does
+the same job and takes the same fault, the row was added back with its id,
+unit, kind and operator, and its old and new text were taken from that line. The rows
+added back were run with ``mutants.py run --all --only M27 M80 M122``, two at
+a time. M80 and M122 were killed in the campaign before their lines changed,
+so the campaign figures above count them once, with that verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 30 32
+
+   * - Row
+     - Line that left
+     - Line now
+     - Outcome
+   * - M15
+     - ``rtl/fol_fade.sv`` 330, ``if (!edge_r[1]) begin``, which selected
+       the own term alone when the neighbour term was 0
+     - none
+     - Stays in ``removed.tsv``. ``edge_r`` is now the signed difference of
+       the neighbour signs, which ``edge_term`` decodes with a ``case``. No
+       line tests it through a negation, so the fault has no counterpart.
+   * - M27
+     - ``rtl/fol_acq.sv`` 580, ``div_neg_r  <= 1'b0;``
+     - ``rtl/fol_acq_vertex.sv`` 63, ``neg_r  <= 1'b0;``
+     - Survives ``dv/tests/acq`` (92 s) and is proved equivalent by
+       ``equiv.py M27`` (21 s).
+   * - M80
+     - ``rtl/fol_jobq_fetch.sv`` 190, ``assign o_hdr = {hdr_r[3], hdr_r[2],
+       hdr_r[1], hdr_r[0]};``
+     - ``rtl/fol_jobq_fetch.sv`` 187, the same assignment masked with
+       ``HDR_READ_MASK``
+     - Killed by ``dv/tests/jobq`` (80 s). ``fetch_split_and_iterations``
+       reads a frequency estimate of 0 in a result.
+   * - M122
+     - ``rtl/fol_siso_ctrl.sv`` 195, ``assign ld_issue = ld_active_r &&
+       ld_free;``
+     - ``rtl/fol_siso_ctrl.sv`` 212, ``assign ld_issue = ld_active_r &&
+       ld_free_r;``
+     - Killed by ``dv/tests/siso`` (120 s). ``k64_no_pilots`` sees an LLR
+       read beyond the burst.
+
+Front-end campaign
+~~~~~~~~~~~~~~~~~~
+
+Once the RTL of fol_acq, fol_sync, fol_fade and fol_mf was settled, their
+lines and those of fol_cordic were drawn at the density of the first campaign,
+160 rows over 2,559 lines of logic. The five units hold 1,173 lines of logic,
+which gives 73 rows, M192 to M264. The draw was committed before any of its
+rows was run.
+
+.. code-block:: text
+
+   python3 dv/mutants/mutants.py draw --units fol_acq fol_sync fol_fade fol_mf fol_cordic \
+       --count 73 --seed campaign-2
+
+The rows were run with ``mutants.py run --all --top --only M192 ... M264
+--jobs 3``, three at a time on the shared 8-core machine. The run took
+43 minutes. All 73 rows built, and none ran into the wall-clock limit. The
+unit tests killed 60 of them, the top-level tests killed none, and 13 survived
+both stages, a kill rate of 82.2 %. The ``test`` column of every killed row
+names the pytest node that failed first, which is the only test that the row
+needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 13 13 13 13 13
+
+   * - Unit
+     - Lines of logic
+     - Rows
+     - Killed by unit tests
+     - Killed by top-level tests
+     - Survived
+     - Kill rate
+   * - fol_acq
+     - 408
+     - 26
+     - 22
+     - 0
+     - 4
+     - 85 %
+   * - fol_mf
+     - 302
+     - 19
+     - 16
+     - 0
+     - 3
+     - 84 %
+   * - fol_sync
+     - 213
+     - 13
+     - 9
+     - 0
+     - 4
+     - 69 %
+   * - fol_fade
+     - 198
+     - 12
+     - 11
+     - 0
+     - 1
+     - 92 %
+   * - fol_cordic
+     - 52
+     - 3
+     - 2
+     - 0
+     - 1
+     - 67 %
+   * - All front-end rows
+     - 1,173
+     - 73
+     - 60
+     - 0
+     - 13
+     - 82 %
+
+A killed row took 20 to 110 s (40 s in the median, 2,689 s for all 60),
+which is mostly the build of its unit. A survivor took 186 to 493 s, because
+its second stage builds the full top level and runs up to six top-level
+tests.
+
+The 60 killed rows were then run again against the single test in their own
+``test`` column (``mutants.py run --all --only`` with the 60 ids, three at a
+time). Every one was killed again, in 20 to 68 s each, 35 s in the median and
+2,127 s together, which took 12 minutes of wall-clock time.
+
+Every survivor is closed: 10 are proved equivalent and 3 are killed by unit
+tests added for them. No row is waived or left as a known issue. Each new
+test passes on the design and fails on its mutant, and the three rows were
+run again with ``mutants.py run --all --only M257 M260 M263``, where all
+three were killed, in 20 to 49 s each. The ten proofs, run one after another
+with ``equiv.py M199 M203 M214 M217 M219 M224 M225 M227 M232 M254``, took 8
+to 143 s each and 636 s together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Row
+     - Unit and signal
+     - Outcome
+   * - M199
+     - fol_acq ``floor_warm_r``
+     - Equivalent, proved. The reset value is dropped, but the flag is
+       loaded in cycle 0 of every slot and read only in a later cycle of it,
+       and a reset starts the cycle count at ``CYC_LAST``.
+   * - M203
+     - fol_acq ``noise_new_r``
+     - Equivalent, proved, with ``o_tok`` compared in ``CYC_LAST``. Without
+       its reset the estimate can show in ``o_tok`` in cycles 1 to 3 of the
+       first slot, before ``CYC_STRONG_DIFF`` reloads it. fol_sync loads
+       ``o_tok`` only with a slot, and fol_acq asserts that a slot starts
+       only in ``CYC_LAST``.
+   * - M214
+     - fol_acq ``metric_level_r``
+     - Equivalent, proved. The product is loaded in ``CYC_TEST`` and read
+       only in ``CYC_CROSS``, so its reset value is never read.
+   * - M217
+     - fol_acq_vertex ``step_r``
+     - Equivalent, proved on fol_acq. The step count is read only while
+       ``busy_r`` is set, and every start clears it.
+   * - M219
+     - fol_sync ``pos_sum < 0``
+     - Equivalent, proved. A sum of exactly 0 clears the position in both
+       branches.
+   * - M224
+     - fol_sync ``drot_round``
+     - Equivalent, proved. A shifted value of exactly 511 rounds to 511 in
+       both branches.
+   * - M225
+     - fol_sync ``d_r``
+     - Equivalent, proved (``m225.sby``). The mutant loads the derotated
+       sample in every cycle instead of ``CYC_ROUND`` only, and outside
+       ``CYC_ROUND`` the register already holds the rounded products.
+   * - M227
+     - fol_sync ``a3_re_r``
+     - Equivalent, proved (``m227.sby``). The Horner steps take the cubic
+       coefficient only after its first load since reset, so its reset value
+       is never used.
+   * - M232
+     - fol_fade ``run_r``
+     - Equivalent, proved. A reset value of 1 is replaced in cycle 0 of the
+       first slot, before ``CYC_OUT`` stores the token that reads it.
+   * - M254
+     - fol_mf ``vfy_new_r``
+     - Equivalent, proved by an induction of depth 2. The mutant loads the
+       sum in every cycle, but its inputs hold still from ``MF_CYC_INV`` to
+       ``MF_CYC_OUT``, the only cycle that reads it.
+   * - M257
+     - fol_mf ``verify_ok``
+     - Killed by the new unit test ``mf_verify_zero_sum``. The record enters
+       verification with ``vfy`` set to minus the model's sum over a clean
+       lead, so the sum ends at exactly 0. The specification passes a
+       detection only when vfy > 0 (section Verification and burst end),
+       and the mutant passes it.
+   * - M260
+     - fol_mf ``false_alarm_r``
+     - Killed by the new unit test ``mf_false_alarm_reset``. Reset is
+       asserted in the cycle of a false-alarm pulse. Every register returns
+       to its reset value, so the pulse ends and counts once. Without the
+       reset of the flag the mutant holds the pulse through reset, and five
+       pulses are counted.
+   * - M263
+     - fol_cordic ``i_x < 0``
+     - Killed by the new unit test ``dv/tests/acq/test_cordic.py``, which
+       compares the angle of fol_cordic with the model's ``cordic_angle``
+       for points on both axes, the range ends and random vectors. With
+       x = 0 the mutant folds the vector over and ends a few units off, for
+       example −16,385 for (0, −32,768) where the model gives −16,383.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-``dv/mutants/equiv/equiv.py`` runs the proofs. Without arguments it runs
-those of the CI sample, which ``make mutants`` calls, and ``--all`` adds
-those of the campaign, which ``make mutants-all`` calls:
+``dv/mutants/equiv/equiv.py`` runs the proofs. Without arguments it runs the
+proof of every row that the table marks as proved, and ``--all`` adds the
+proofs of rows that it does not mark so (M129, proved only at the ports of
+fol_siso_ctrl). ``make mutants`` runs the same proofs row by row beside the
+tests, and ``make mutants-all`` calls ``equiv.py --all``. A proof whose row
+has left the table is named and not run. On the shared machine
+``equiv.py --all`` passed all 18 proofs in 351 s, one after the other.
 
 .. code-block:: text
 
@@ -1204,9 +1739,8 @@ nothing, so it only adds its own equality to the induction hypothesis.
      - ``w_sent_live``, the flag in ``OUT_PAYLOAD``, ``OUT_STATUS`` and
        ``OUT_DATA_B``
    * - M27
-     - ``div_neg_r``
-     - ``div_neg_live``, the sign while a division runs or the quotient is
-       not 0
+     - ``neg_r`` of both vertex instances
+     - ``neg_live``, the sign while a division runs or the quotient is not 0
    * - M29
      - ``cross_r``
      - ``cross_live``, the flag between the threshold and the last cycle
@@ -1242,13 +1776,33 @@ nothing, so it only adds its own equality to the induction hypothesis.
    * - M176
      - ``op_ch_r``
      - ``op_ch_live``, the channel while a ring operation runs
+   * - M199
+     - ``floor_warm_r``, ``floor_in_sight``
+     - ``floor_warm_live``, the flag outside cycle 0 and ``CYC_LAST``
+   * - M203
+     - ``noise_new_r``, ``tok_next``, ``o_tok``
+     - ``noise_new_live``, the estimate after ``CYC_STRONG_DIFF`` of a
+       running slot, and ``tok_live``, the output token in ``CYC_LAST``
+   * - M214
+     - ``metric_level_r``
+     - ``metric_level_live``, the product after ``CYC_TEST`` and before
+       ``CYC_LAST``
+   * - M217
+     - ``step_r`` of both vertex instances
+     - ``step_live``, the count while a division runs
+   * - M232
+     - ``run_r``, ``tok_out``
+     - ``run_live``, the flag outside cycle 0 and ``CYC_LAST``
+   * - M254
+     - ``vfy_new_r``, ``verify_ok``, ``verify_fail``, ``tok_out``
+     - ``vfy_new_live``, the sum after ``MF_CYC_INV`` up to ``MF_CYC_OUT``
 
 M07, M14, M17, M24 and M89 need no observer. M125 and M129 leave an output
 unpaired, and the observer compares that output whenever its reader takes
 it. For M125 that reader is the buffer RAM, which holds the proof for the
 engine. For M129 it is only the rule that a tag counts while it is valid, and
 fol_siso_dp loads its stage registers from the buffer that an idle lane
-selects, so M129 stays a known issue. The flag that M77 changes is read
+selects, so M129 is waived. The flag that M77 changes is read
 outside its own module, so its proof runs on fol_jobq, which contains the
 fetch unit.
 
@@ -1272,16 +1826,120 @@ M50 turns the same test into ``>=`` on another line, and
 ``dv/mutants/equiv/m50.sby`` reads the guard with ``GUARD_STRICT`` defined,
 which proves that the count stays below 2,352.
 
+M140 and M141 drop the reset of the metric and correction sets of
+fol_siso_dp. Whether a set is read before it is loaded depends on the schedule
+of fol_siso_ctrl, which paired registers cannot express, so these two rows
+run the sby job ``dv/mutants/equiv/dp_reset.sby``. ``equiv.py`` writes the
+mutated file with its module renamed to ``fol_siso_dp_gate`` and passes its
+path in ``FOL_GATE``. The harness ``siso_dp_reset_fv`` drives the design and
+the mutant from one fol_siso_ctrl, which counts the completions of the
+design, and gives both copies the same buffer and forward-metric words as
+free inputs. This stands for two whole engines because the check compares
+every completion and every write enable at the ports of fol_siso_dp, and
+the address and data of every write whose enable is set, so the window
+memories of the two engines would get the same writes. The script cuts out
+the ACS units of both copies. Their outputs are free but equal whenever their
+inputs are, which holds for any combinational unit and keeps the adders away
+from the solver.
+
+The lemmas of the harness state where the sets of the two copies agree:
+
+* the forward set, in all states, from the first half start after reset on,
+  because every half start loads it;
+* the warm-up set once a warm-up pass of the half has issued its last step,
+  and the backward set once a backward pass has, counting a step still in
+  the pipeline that writes the whole set;
+* the set that every later step of a warm-up or backward pass reads, which
+  the step before it wrote in the previous cycle on the same lane, with the
+  beats of an outer step kept together down to the soft-output stages;
+* the window counts of fol_siso_ctrl, which show that no warm-up or backward
+  step is left when a half ends, so a half start never meets one.
+
+The soft-output data of the two copies must agree wherever its stage is
+valid, and every other register of fol_siso_dp and fol_siso_out must agree at
+all times. The unreset stage registers power up apart and are compared from
+the second cycle on. The job holds three assumptions: reset in the first
+cycle, a half start outside reset only while fol_siso_ctrl is idle, as that
+unit asserts, and a symbol count of at most 2,352, as the header check of
+fol_jobq enforces. A header of no symbols passes that check and wraps the
+last window index, so its half ends at once while a forward pass may go on,
+and the lemmas allow for it. The proof is a k-induction of depth 1 at the full widths.
+``equiv.py M140 M141`` took 215 s and 216 s on the shared 8-core machine.
+
+M219 and M224 need no observer. M203 leaves ``o_tok`` unpaired, and its
+observer compares the token only in ``CYC_LAST``, because fol_sync loads it
+only with a slot and fol_acq asserts that a slot starts only there. The proof
+therefore holds for fol_acq as fol_top connects it, where every front-end unit
+takes the same slot, and not for a reader that samples ``o_tok`` in another
+cycle. M254 runs ``equiv_induct`` with depth 2, because an extra load writes
+the value held only if the inputs of the sum were also still one cycle
+earlier.
+
+M225 and M227 are proved on fol_sync alone, in the same way as M22.
+``dv/mutants/equiv/m225.sby`` binds ``sync_round_hold`` into fol_sync. It
+assumes that a slot starts only in ``CYC_LAST``, which fol_sync asserts, and
+proves by k-induction of depth 3 that outside ``CYC_ROUND`` the register
+``d_r`` equals the rounded products. The mutant loads ``d_r`` with those
+products in every cycle, so each extra load writes the value already held and
+the two designs never differ. ``dv/mutants/equiv/m227.sby`` binds
+``sync_coef_load``, which marks the first load of the Farrow coefficients
+after each reset and proves by k-induction of depth 8 that the Horner steps
+select the cubic coefficient only after it. ``a3_re_r`` is read only by that
+selection, so its reset value never reaches another register. M227 was first
+set up for ``equiv_induct``, but the selection gives the Horner multipliers of
+the two copies different inputs, so they cannot be cut as one, and the
+induction over the two multipliers was stopped unfinished after 4,000 s.
+
+The front-end proofs were checked in the same way. The M219 setup fails on
+M218, the M232 setup on M233, the M199 setup on M201, the M203 setup on M204,
+the M214 setup on M216 and the M254 setup on M255, six rows that the unit
+tests kill. M254 fails with depth 1, and M199, M214, M217 and M232 fail
+without their observers. M203 passes without its observers, because
+``o_tok`` is then compared nowhere, so only ``tok_live`` makes its proof cover
+the output. ``m225.sby`` fails without its slot assumption, and ``m227.sby``
+fails with the coefficient load placed in cycle 6.
+
+M128 is proved on the original design alone as well. The sby job
+``dv/mutants/equiv/m128.sby`` binds ``siso_lane_guard`` into fol_siso and
+asserts that lane 1 issues exactly when the gate of the mutant would let it.
+It holds because lane 1 never waits for the write pointer. Lane 0 takes
+every job it is free for, so lane 1 starts a forward pass only behind a
+busy lane 0, at least one step behind the loader, and the loader never
+stalls inside a window. The guard proves this by k-induction of depth 4,
+with lemmas on the window counters, the order of the passes, the loader
+and its write pointer, and the window completions still on their way
+through the datapath. Each lemma is also an assertion of the job. The RAM
+read data and the datapath registers that no control decision reads are
+cut to free values. The job assumes that the engine leaves reset at its
+start, that a half starts only while the engine is idle, as the engine
+interface in the specification requires, and that an inner half holds 1 to
+2,352 spilled symbols. Note that fol_jobq refuses only counts above 2,352,
+so a corrupted header with a count of 0 reaches the engine. Such a half
+ends one cycle after it starts while lane 0 and the loader go on, and the
+proof does not cover it or the half after it.
+
 As a check of the method, the same flow fails on M04 and M30, two mutants that
 the fol_out tests kill, on M07 with ``b_valid_r`` paired, and on M26 without
 its observer. The M22 and M50 inductions fail when their bound is lowered to 2,300.
+The M128 induction fails when the loader waits for one more warm-up before
+it refills a buffer half, which lets lane 1 start a forward pass before the
+loader is free.
 Of the other campaign proofs, the M40 setup fails on M41, the M77 setup on
 M78, the M89 setup on M85, the M125 setup on M124, the M151 and M152 setups
 on M153 and the M176 setup on M175, six rows that the unit tests kill, and
 M47, M49, M77, M125, M151, M152 and M176 fail without their observers.
+The M27 setup fails without its observer, with ``neg_r`` paired, and on a
+gate copy whose start loads the sign of a positive numerator (``num > 0``).
+The ``dp_reset.sby`` job fails with M137, M142 and M143 as the gate, three
+rows that the unit tests kill, and with a copy of M140 whose first warm-up
+step reads its set instead of starting from 0. With the port check alone, a
+bounded run of 20 cycles from reset finds the port difference of M142 in
+cycle 9.
 
-Waiver
-~~~~~~
+Waivers of mutants
+~~~~~~~~~~~~~~~~~~
+
+Two rows are waived, the most that the table allows.
 
 M25 inverts the select of ``a_size_r``. At a reservation the mutant stores 0,
 and while a burst is stored it stores the size computed from the profile
@@ -1293,6 +1951,14 @@ never rewrites a copy that a burst holds. That rule lives outside fol_spill,
 so a unit-level proof would need it as an assumption over a whole burst of at
 least 168 slots, and a test at the unit's ports can break it only with
 stimulus that fol_regs never produces. The row is waived for that reason.
+
+M129 drops the reset of ``lane_buf_r`` in fol_siso_ctrl, the buffer that each
+lane of the engine reads. ``equiv.py --all M129`` proves the mutant
+equivalent at the ports of fol_siso_ctrl under the rule that a tag counts
+only while it is valid. fol_siso_dp, however, loads its stage registers from
+the buffer that an idle lane selects, and no proof over the whole engine was
+made, so the row is waived. Its unit tests, which run it with random
+register values before reset, never see a difference.
 
 Formal proofs
 -------------

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -20,6 +21,8 @@ BUILD = ROOT / "build" / "equiv"
 # An observer is a kept wire added to gold and gate alike. It drives nothing,
 # so it only adds its own equality to the induction hypothesis. A proof that
 # needs an invariant of the original design alone runs as an sby job instead.
+# An sby job with gate set compares the design against the mutated file, which
+# it reads from FOL_GATE with the module renamed to <module>_gate.
 PROOFS = {
     "M07": {
         "module": "fol_spill",
@@ -61,10 +64,10 @@ PROOFS = {
     },
     "M27": {
         "module": "fol_acq",
-        "unmatched": ["div_neg_r"],
+        "unmatched": ["u_vertex_timing.neg_r", "u_vertex_freq.neg_r"],
         "observers": [
-            "(* keep *) logic div_neg_live;",
-            "assign div_neg_live = (div_busy_r || (div_quot_r != '0)) && div_neg_r;",
+            "(* keep *) logic neg_live;",
+            "assign neg_live = (busy_r || (quotient != '0)) && neg_r;",
         ],
         "seq": 1,
     },
@@ -123,6 +126,10 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M128": {
+        "module": "fol_siso",
+        "sby": "m128.sby",
+    },
     "M129": {
         "module": "fol_siso_ctrl",
         "unmatched": ["lane_buf_r", "o_tag"],
@@ -172,6 +179,16 @@ PROOFS = {
         ],
         "seq": 1,
     },
+    "M140": {
+        "module": "fol_siso_dp",
+        "sby": "dp_reset.sby",
+        "gate": True,
+    },
+    "M141": {
+        "module": "fol_siso_dp",
+        "sby": "dp_reset.sby",
+        "gate": True,
+    },
     "M152": {
         "module": "fol_siso_out",
         "unmatched": ["ou4_last_r", "ou5_last_r", "ou6_last_r"],
@@ -184,6 +201,82 @@ PROOFS = {
             "assign ou6_last_live = ou6_valid_r && ou6_last_r;",
         ],
         "seq": 1,
+    },
+    "M219": {
+        "module": "fol_sync",
+        "unmatched": [],
+        "observers": [],
+        "seq": 1,
+    },
+    "M224": {
+        "module": "fol_sync",
+        "unmatched": [],
+        "observers": [],
+        "seq": 1,
+    },
+    "M232": {
+        "module": "fol_fade",
+        "unmatched": ["run_r", "tok_out"],
+        "observers": [
+            "(* keep *) logic run_live;",
+            "assign run_live = (cyc_r != CYC_LAST) && (cyc_r != '0) && run_r;",
+        ],
+        "seq": 1,
+    },
+    "M225": {
+        "module": "fol_sync",
+        "sby": "m225.sby",
+    },
+    "M199": {
+        "module": "fol_acq",
+        "unmatched": ["floor_warm_r", "floor_in_sight"],
+        "observers": [
+            "(* keep *) logic floor_warm_live;",
+            "assign floor_warm_live = (cyc_r != CYC_LAST) && (cyc_r != '0) && floor_warm_r;",
+        ],
+        "seq": 1,
+    },
+    "M203": {
+        "module": "fol_acq",
+        "unmatched": ["noise_new_r", "tok_next", "o_tok"],
+        "observers": [
+            "(* keep *) logic [ACQ_NOISE_W-1:0] noise_new_live;",
+            "assign noise_new_live = (run_r && cyc_r > CYC_STRONG_DIFF) ? noise_new_r : '0;",
+            "(* keep *) fe_tok_t tok_live;",
+            "assign tok_live = (cyc_r == CYC_LAST) ? o_tok : '0;",
+        ],
+        "seq": 1,
+    },
+    "M254": {
+        "module": "fol_mf",
+        "unmatched": ["vfy_new_r", "verify_ok", "verify_fail", "tok_out"],
+        "observers": [
+            "(* keep *) logic signed [MF_VFY_W-1:0] vfy_new_live;",
+            "assign vfy_new_live = (cyc_r > MF_CYC_INV && cyc_r <= MF_CYC_OUT) ? vfy_new_r : '0;",
+        ],
+        "seq": 2,
+    },
+    "M214": {
+        "module": "fol_acq",
+        "unmatched": ["metric_level_r"],
+        "observers": [
+            "(* keep *) logic [ACQ_METRIC_W+SQ_W-1:0] metric_level_live;",
+            "assign metric_level_live = (cyc_r > CYC_TEST && cyc_r != CYC_LAST) ? metric_level_r : '0;",
+        ],
+        "seq": 1,
+    },
+    "M217": {
+        "module": "fol_acq",
+        "unmatched": ["u_vertex_timing.step_r", "u_vertex_freq.step_r"],
+        "observers": [
+            "(* keep *) logic [STEP_W-1:0] step_live;",
+            "assign step_live = busy_r ? step_r : '0;",
+        ],
+        "seq": 1,
+    },
+    "M227": {
+        "module": "fol_sync",
+        "sby": "m227.sby",
     },
 }
 
@@ -257,6 +350,20 @@ def prepare(row, proof, work):
     (work / "proof.ys").write_text("\n".join(script) + "\n")
 
 
+def write_gate(row, proof, path):
+    """Write the row's file with the mutant applied and the module renamed."""
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    text, count = re.subn(rf"^module {proof['module']}$", f"module {proof['module']}_gate",
+                          "".join(lines), flags=re.M)
+    if count != 1:
+        raise SystemExit(f"equiv: {row['id']} has no module {proof['module']} to rename")
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(text)
+
+
 def prove(row):
     proof = PROOFS[row["id"]]
     work = BUILD / row["id"]
@@ -276,6 +383,10 @@ def prove(row):
     if "sby" in proof:
         shutil.rmtree(work, ignore_errors=True)
         work.parent.mkdir(parents=True, exist_ok=True)
+        if proof.get("gate"):
+            gate = BUILD / f"{row['id']}_gate" / f"{proof['module']}_gate.sv"
+            write_gate(row, proof, gate)
+            env["FOL_GATE"] = str(gate)
         command = ["sby", "-f", "-d", str(work), proof["sby"]]
         log = work / "logfile.txt"
         cwd = Path(__file__).resolve().parent
@@ -294,17 +405,26 @@ def prove(row):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("ids", nargs="*", help="mutant ids; those of the CI sample with a proof when empty")
-    parser.add_argument("--all", action="store_true", help="every row with a proof")
+    parser.add_argument("ids", nargs="*", help="mutant ids; every row the table marks as proved when empty")
+    parser.add_argument("--all", action="store_true", help="also the proofs of rows the table does not mark as proved")
     args = parser.parse_args()
     rows = {row["id"]: row for row in mutants.read_table()}
-    sample = [name for name in PROOFS if args.all or rows.get(name, {}).get("in_ci") == "yes"]
-    ids = args.ids or sorted(sample, key=lambda name: int(name[1:]))
+    proved = [name for name, row in rows.items() if mutants.closure(row) == "proof"]
+    extra = [name for name in PROOFS if args.all and name in rows and name not in proved]
+    ids = args.ids or sorted(proved + extra, key=lambda name: int(name[1:]))
+
+    # Name the proofs whose row has left the table, as they prove nothing now
+    for name in PROOFS:
+        if name not in rows and not args.ids:
+            print(f"equiv: {name} has no row in the table, its proof is not run")
+
     unknown = [name for name in ids if name not in PROOFS or name not in rows]
     if unknown:
         print(f"equiv: no proof set up for {' '.join(unknown)}")
         return 1
+    start = time.monotonic()
     failed = [name for name in ids if not prove(rows[name])]
+    print(f"equiv: {len(ids)} proofs in {time.monotonic() - start:.0f} s")
     print(f"{len(ids) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
