@@ -149,10 +149,14 @@ load-mixed:
 	exit $$status
 
 # SymbiYosys proofs of the correctness properties
-.PHONY: formal
+.PHONY: formal formal-full
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS)
+
+# Long proofs of the metric range, outside CI
+formal-full:
+	$(PYTHON) dv/formal/run_formal.py --full --timeout 3600 --build $(BUILD)/formal-full --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -92,7 +92,7 @@ make ci PYTHON=build/venv/bin/python
 | `make lint` | Verilator `-Wall` and slang on the default and the lean build, waivers in `syn/lint_waivers.vlt` and inline, each with its reason |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make ram-report` | lists every RAM wrapper by unit with its macro mapping, and fails above 160,000 logical bits |
-| `make formal` | the SymbiYosys proofs of the three correctness properties, by induction and bounded from reset |
+| `make formal` | the SymbiYosys proofs of the three correctness properties by k-induction, with bounded runs from reset, and the inner half of the state-metric range at 7 bits as an induction split into one task per lemma. It fails on any task that does not pass, an undecided one or a timeout included, and leaves out the tasks tagged `long` (see `make formal-full`) |
 | `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores, with line, branch, toggle and user coverage counted |
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
 | `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
@@ -115,6 +115,7 @@ These targets run outside CI:
 | `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
 | `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
 | `make mutants-all` | the staged mutant campaign over every row, the unit's tests first and a stated set of top-level tests for the survivors, which writes the first failing test and cocotb case of each kill into the table and prints the kill rate per unit | 62 minutes on 3 workers of a busy machine for the 161 rows closed by a test, then about 6 minutes of proofs |
+| `make formal-full` | the state-metric range proofs that CI leaves out, the outer half at 7 bits and the inner half at full width (Verification, State metrics), failing on any task that does not pass | 96 minutes on 3 jobs of a busy machine |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
@@ -186,7 +187,8 @@ cover points in `dv/sva/*_cov.sv`.
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
 | Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent (8 of them only for constant RAM reads, see the known issues), 2 waived (M25, M129), 0 not closed, 802 s on 8 workers inside `.ci/run` | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
-| Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
+| Correctness properties and the inner state-metric range at 7 bits | proved | 38 of 38 tasks pass: seven proofs by k-induction (unbounded), the metric range as an induction split into 19 step tasks and a base task from reset (unbounded), nine bounded runs from reset that are checks and not proofs, and two cover tasks, with the bounds and reductions in Verification, Formal proofs. 1,638 s on 3 jobs of a busy machine | `make formal` |
+| State-metric range of the outer half at 7 bits and of the inner half at full width | proved | 71 of 71 tasks pass: two inductions split into one task per lemma, the outer half at 7 bits (50 step tasks and a base task from reset) and the inner half at full width (19 step tasks and a base task), unbounded. 5,785 s on 3 jobs of a busy machine | `make formal-full` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
 The link figures come from the bit-exact model. Eb/N0 counts the energy of
@@ -336,17 +338,23 @@ meet the same budget when joined (`doc/layout.rst`).
   channels under stated assumptions about the rest of fol_spill, and the
   write-position rewind after a drop only at a ring of 256 units (checked to
   depth 14 for any ring size). One planted fault there is caught by the proof
-  only. The state-metric range over the real datapath is bounded to depth 6.
-  The metric and branch widths of the datapath are now parameters, but a
-  PDR run at a 6-bit metric width did not close within 4 minutes, bounded
-  runs at a 7-bit width took over 2 minutes for step 6, and an induction with
-  lemmas on the metric differences of the inner warm-up and backward passes
-  gave no answer within 5 minutes at 7 or 10 bits. The range over a whole
-  recursion is therefore not proved. A hand search found that with a
-  priori values at ±31 the generator pair 20 and 20 (octal) drives an outer
-  metric into saturation (sums up to 573 against a top of 511), which the
-  RTL and the model both saturate. `siso_ext` still takes the metrics as
-  free inputs.
+  only. `siso_ext` still takes the metrics as free inputs.
+- The state-metric range is proved over whole recursions of the real
+  datapath, with the steps, buffers and window memory free under stated
+  assumptions. `make formal` proves only the inner half at 7 bits. It leaves
+  the outer half at 7 bits and the inner half at full width to
+  `make formal-full`, whose 71 tasks took 17,318 s of task time. The outer half at
+  full width is proved by neither target, because three of its step tasks
+  did not finish within 15 minutes, and rests on the argument that carries
+  the 7-bit proof over. Its bounds fit the full width only for a priori
+  values within ±25, against ±31 from the extrinsic store. At ±31 an outer
+  metric saturates at the top with some generator pairs (with 20 and 20
+  octal and every a priori value at −31 the reference model saturates after
+  five steps), so the range claim of the specification fails for them. The
+  saturation is specified, so RTL and model agree. For the default
+  generators at ±31 the outer range is not proved and is checked only by
+  `dp_range_bmc`, from reset to depth 6. The time of `make formal` on the
+  eight jobs of CI was not measured.
 - Layout: fol_out, fol_ilv and fol_jobq are laid out and pass. fol_siso missed the
   port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
   once its clock tree of about 350 ps was built. Both came from the loader's
