@@ -139,12 +139,12 @@ mutants-all:
 .PHONY: load load-mixed
 
 load:
-	$(PYTHON) dv/load/run.py full
+	$(PYTHON) dv/load/run.py full --workers $(JOBS)
 
 load-mixed:
 	@status=0; \
 	for case in mixed mixed_guard; do \
-	  $(PYTHON) dv/load/run.py $$case || status=1; \
+	  $(PYTHON) dv/load/run.py $$case --workers $(JOBS) || status=1; \
 	done; \
 	exit $$status
 
