@@ -146,10 +146,10 @@ listed in the README's known issues.
      - medium
      - No fix. The throughput target with equal bursts is met and a larger
        pending store costs SRAM. Drops are counted.
-     - known issue in the README. ``make load-mixed`` counts 1 drop in
-       ``CNT_PEND_DROP`` when channel 0 sends a burst every 5.84 ms
-       (48-symbol guard), and none at the minimum guard, where acquisition
-       detects only 8 of its 16 bursts.
+     - known issue in the README. ``make load-mixed`` counts 1 drop of
+       channel 0 in ``CNT_PEND_DROP`` in each case, at the minimum guard (16
+       bursts, all detected) and when channel 0 sends a burst every 5.84 ms
+       (48-symbol guard, 14 bursts).
    * - S1
      - At Es/N0 = 20 dB the LLR saturates at 31 while the ISI weight keeps
        growing with the LLR scale, so the inner trellis flips symbols whose

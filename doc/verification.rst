@@ -123,8 +123,10 @@ entry.
        channel 0 sends 16 bursts of K = 64 back to back. Pending drops are
        reported, not failed.
 
-``make load`` takes about 15 minutes on a busy 8-core machine, most of it the
-front-end model and the 39.2 million simulated cycles, so it runs outside CI.
+``make load`` took 11 minutes with ``JOBS=2`` on a busy 8-core machine, 4 of
+them in the front-end model and 6 in the 39.3 million simulated cycles, so it
+runs outside CI. ``JOBS`` sets the number of model workers and of Verilator
+build jobs, and the bench build took 34 s because ccache held its objects.
 ``make load-mixed`` runs the ``mixed`` case and ``mixed_guard``, the same
 traffic with a 48-symbol guard on channel 0, which lets acquisition refill its
 history between that channel's bursts. Channel 0 starts 100 samples earlier
@@ -134,11 +136,13 @@ round-robin admission. You can run any case alone with
 A case that sets ``fade_en`` and ``maxstar_en`` to false runs on the lean
 build of the bench.
 
-The last run of ``full``, at commit be38e91, decoded every burst bit-exact
-with no loss anywhere. The ``mixed`` and ``mixed_guard`` rows come from the
-acquisition rules of commit 57d834e, before the first sample after a clean
-start was kept from becoming a candidate. Their pending drops are the ones
-expected from the review finding R14.
+The rows below come from runs of all three cases on the RTL with the two-stage
+acquisition, at commit 292a46a, whose RTL later commits leave unchanged. Every
+burst was detected, no false alarm was counted and every job that was created
+decoded bit-exact. The one pending drop of each mixed case is a burst of
+channel 0 (sequence number 11 in ``mixed`` and 10 in ``mixed_guard``), the
+drop expected from review finding R14. The two mixed cases took 7 and 9
+minutes with ``JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -157,34 +161,35 @@ expected from the review finding R14.
      - 256
      - 0
      - 0
-     - 48.8 %
+     - 49.0 %
      - 126
-     - 23.6 ms
+     - 23.65 ms
    * - ``mixed``
      - 143
      - 142
      - 0
      - 1
      - not measured
-     - 124
-     - 23.4 ms
+     - 125
+     - 23.47 ms
    * - ``mixed_guard``
      - 141
      - 140
      - 0
      - 1
      - not measured
-     - 124
-     - 23.4 ms
+     - 125
+     - 23.47 ms
 
 The ``ci`` case runs in every ``make test``, where its figures are printed.
 
 The backlog counts jobs whose header was written and whose fetch had not yet
 started, so it holds the 64 queue entries and the rest in pending slots. The
-engine spent 9.58 cycles per information bit per iteration at K = 1,024 and
-11.67 at K = 64. At 128 jobs of K = 1,024 per burst period the engine would
-be busy about 49 % of the time, and the worst latency stays below the
-burst period of 48.2 ms, so the decoder side keeps up with the full load.
+engine spent 9.62 cycles per information bit per iteration in ``full``, 9.63
+in the mixed cases and 11.67 at K = 64. At 128 jobs of K = 1,024 per burst
+period the engine would be busy about 49 % of the time, and the worst latency
+stays below the burst period of 48.2 ms, so the decoder side keeps up with the
+full load.
 
 Coverage
 --------

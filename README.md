@@ -112,8 +112,8 @@ These targets run outside CI:
 
 | Target | What it does | Time |
 |---|---|---|
-| `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
-| `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
+| `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 11 minutes on 2 workers of a busy machine (4 minutes of model, 6 of simulation, the bench build from ccache) |
+| `make load-mixed` | the mixed-length case of review finding R14, in two cases | 7 and 9 minutes for the two cases on 2 workers of a busy machine |
 | `make mutants-all` | the staged mutant campaign over every row, the unit's tests first and a stated set of top-level tests for the survivors, which writes the first failing test and cocotb case of each kill into the table and prints the kill rate per unit | 62 minutes on 3 workers of a busy machine for the 161 rows closed by a test, then about 6 minutes of proofs |
 | `make formal-full` | the state-metric range proofs that CI leaves out, the outer half at 7 bits and the inner half at full width (Verification, State metrics), failing on any task that does not pass | 96 minutes on 3 jobs of a busy machine |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
@@ -162,9 +162,9 @@ cover points in `dv/sva/*_cov.sv`.
 | Engine cycles per information bit per iteration, worst accepted burst (K = 80, D = 8, P = 1) | at most 12 | 11.84 | `make test` (`dv/tests/siso`) |
 | Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.69 and 11.62 | `make test` (`dv/tests/siso`) |
 | Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.05 and 9.62 | `make test` (`dv/tests/siso`) |
-| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue and no missed detection (1 false alarm dropped). Engine busy 49.0 %, 9.62 cycles per bit and iteration, deepest backlog 126 jobs (64 queued, the rest in pending slots), worst burst end to completion 23.65 ms. Measured on the RTL with the single-port job queue and working banks, the per-unit configuration ports and the RAM read-data rule, before the two-stage acquisition, and not run on it | `make load` |
+| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue, no missed detection and no false alarm. Engine busy 49.0 %, 9.62 cycles per bit and iteration, deepest backlog 126 jobs (64 queued, the rest in pending slots), worst burst end to completion 23.65 ms. Measured on the present RTL, with the two-stage acquisition | `make load` |
 | Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL, also with the RAM wrappers mapped to macro models in the default and the lean build | `make test` (`dv/tests/load`) |
-| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop in each of the two cases (142 of 143 and 140 of 141 bursts decoded bit-exact, 9.63 cycles per bit and iteration, deepest backlog 124, worst latency 23.47 ms), on the same RTL, before the two-stage acquisition | `make load-mixed` |
+| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop on channel 0 in each of the two cases (142 of 143 and 140 of 141 bursts decoded bit-exact, every burst detected, no false alarm, 9.63 cycles per bit and iteration, deepest backlog 125, worst latency 23.47 ms, engine busy not measured because no channel sends two long bursts), measured on the present RTL, with the two-stage acquisition | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 157,888 | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 4,446 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +769.1 ps worst (fol_mf), both builds, on the RTL before the port-budget changes of fol_siso and fol_ilv | `make synth` |
@@ -300,9 +300,6 @@ meet the same budget when joined (`doc/layout.rst`).
   the groups is a recorded deviation (architecture document, section
   Deviations). The recommended settings were found for the default profile
   (D = 32, P = 4) only.
-- `make load` and `make load-mixed` were run on the RTL before the two-stage
-  acquisition and not again on it. The reduced load case in `make test`
-  passes on the present RTL.
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons, are only port bits. Seven port bits in each build never toggle,
   because no transfer of the interface section drives them
@@ -399,7 +396,7 @@ meet the same budget when joined (`doc/layout.rst`).
   (`doc/synthesis.rst`).
 - With mixed burst lengths at worst-case alignment, a channel that sends
   short bursts can lose bursts while its pending slot waits. They are counted
-  in `CNT_PEND_DROP` (1 in `make load-mixed`).
+  in `CNT_PEND_DROP` (1 in each case of `make load-mixed`).
 - `make test` took about 13 minutes on 8 cores (770 s for 195 tests, with
   coverage counted), against the ten minutes aimed at. The whole `.ci/run`
   took 23 minutes. The six macro-mapped runs added since (two top-level
