@@ -576,10 +576,9 @@ listed in the README's known issues.
        ``fakeregfile_64x64`` and an ungated lane mask with +1,655.8 ps of
        slack.
      - low
-     - The RAM inventory is that of ``make ram-report``. The per-unit rows
-       of the area and timing tables are still those of the earlier RTL,
-       which the synthesis document says, and are listed in the README's
-       known issues.
+     - The RAM inventory is that of ``make ram-report``, and the area and
+       timing tables were measured again by ``make synth`` on the RTL with
+       the new mapping and the gated lane mask.
      - ``make ram-report``, ``make synth``
    * - M6
      - The header bits that fol_jobq keeps (``HDR_READ_MASK``) include the

@@ -23,14 +23,17 @@ with the ASAP7 platform, named by ``FLOW_HOME``.
    make ram-report                  # RAM inventory only, about 30 s
    make synth                       # inventory, then both builds
    make synth FOL_BUILDS=default    # inventory, then one build
+   make synth NUM_CORES=1           # one thread a build
    make synth-unit UNIT=fol_jobq    # one unit as its own top
    make synth-unit UNIT=fol_regs UNIT_BUILD=lean
 
-The two builds are synthesized side by side. Each takes 15 to 17 minutes and
-about 1 GB on one core, most of it in ABC technology mapping. The whole
-design is synthesized in one run, because at about 290,000 cells it is still
-quick enough on an 8-core machine. Every file below is written to
-``build/synth/``.
+The two builds are synthesized side by side. Each takes 15 to 30 minutes,
+depending on the load of the machine, and about 1.1 GB on one core, most of
+it in ABC technology mapping. The whole design is synthesized in one run,
+because at about 263,000 cells it is still quick enough. The timing report
+runs OpenROAD on ``NUM_CORES`` threads, every core by default, so pass
+``NUM_CORES=1`` to keep the whole target on two cores. Every file below is
+written to ``build/synth/``.
 
 ``make synth-unit`` runs the same flow settings on one unit, with the unit
 as the top and the lean parameters passed only to the units that have them.
@@ -310,14 +313,9 @@ held 173,568 bits in macros and 6,544 bits in flops.
 Standard-cell area
 ~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on both builds. Areas are in µm² from the cell
-footprints. Macro area is the macros' own footprint and is the same in both
-builds. The rows below predate the RAM mapping of the inventory above and
-the cuts of the area review below, so the figures of fol_jobq and fol_ilv
-are those of the older RTL. A later ``make synth`` of the current RTL passed
-in both builds. It gave 263,039 cells, 32,848.8 µm² of cells and 11,183.2 µm²
-of macros in the default build, and 237,760 cells, 29,751.4 µm² and
-11,183.2 µm² in the lean build. The rows were not updated from that run.
+Measured by ``make synth`` on both builds of the present RTL, which passed in
+both. Areas are in µm² from the cell footprints. Macro area is the macros'
+own footprint and is the same in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -330,59 +328,59 @@ of macros in the default build, and 237,760 cells, 29,751.4 µm² and
      - Cells, lean
      - Cell area, lean (µm²)
    * - fol_acq
-     - 33,438
-     - 4,094.5
+     - 34,084
+     - 4,186.1
      - 0
-     - 33,438
-     - 4,094.5
+     - 34,084
+     - 4,186.1
    * - fol_sync
-     - 20,959
-     - 2,548.0
+     - 20,674
+     - 2,512.7
      - 0
-     - 20,628
-     - 2,510.1
+     - 20,674
+     - 2,512.7
    * - fol_fade
-     - 23,944
-     - 2,938.5
+     - 24,281
+     - 2,981.2
      - 0
      - absent
      - absent
    * - fol_mf
-     - 33,652
-     - 4,081.9
+     - 31,833
+     - 3,877.5
      - 0
-     - 33,652
-     - 4,081.9
+     - 31,833
+     - 3,877.5
    * - fol_ingress
-     - 11,327
-     - 1,321.5
+     - 12,306
+     - 1,407.4
      - 6,224.4
-     - 11,458
-     - 1,338.6
+     - 12,066
+     - 1,373.5
    * - fol_spill
-     - 24,732
-     - 3,147.2
+     - 24,619
+     - 3,136.8
      - 1,530.0
-     - 24,732
-     - 3,147.2
+     - 24,787
+     - 3,149.5
    * - fol_jobq
-     - 25,022
-     - 3,487.8
-     - 2,340.8
-     - 25,002
-     - 3,485.8
+     - 11,171
+     - 1,508.5
+     - 1,692.4
+     - 11,122
+     - 1,501.3
    * - fol_siso
-     - 37,723
-     - 4,686.3
+     - 37,679
+     - 4,677.1
      - 817.2
-     - 36,393
-     - 4,532.8
+     - 36,183
+     - 4,507.2
    * - fol_ilv
-     - 25,077
-     - 3,283.1
-     - 1,170.4
-     - 25,077
-     - 3,283.1
+     - 29,806
+     - 3,877.7
+     - 919.3
+     - 29,806
+     - 3,877.7
    * - fol_out
      - 2,702
      - 396.0
@@ -390,11 +388,11 @@ of macros in the default build, and 237,760 cells, 29,751.4 µm² and
      - 2,702
      - 396.0
    * - fol_regs
-     - 33,029
-     - 4,232.0
+     - 33,340
+     - 4,252.6
      - 0
-     - 33,185
-     - 4,241.7
+     - 33,405
+     - 4,249.1
    * - fol_axi_wr_arb
      - 318
      - 28.6
@@ -408,20 +406,25 @@ of macros in the default build, and 237,760 cells, 29,751.4 µm² and
      - 33
      - 2.4
    * - Total
-     - 271,956
-     - 34,247.9
-     - 12,082.8
-     - 246,618
-     - 31,142.7
+     - 262,846
+     - 32,844.7
+     - 11,183.2
+     - 237,013
+     - 29,661.8
 
 The lean build leaves out ``fol_fade`` and the max* table, which saves
-3,105 µm² of standard cells. Its macro area is the same.
+3,182.9 µm² of standard cells. Of that, 1,496 cells (169.9 µm²) are the
+max* table in fol_siso. fol_ingress keeps one token stage fewer in the lean
+build. fol_spill and fol_jobq differ by 168 and 49 cells between the builds
+although their RTL is the same in both, which is within the spread between
+runs of the flow (see Area before and after the area review).
 
 Setup timing at 320 MHz
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 °C). Slack is
-the worst over every endpoint in the unit.
+Measured by ``make synth`` on both builds of the present RTL at the slow
+corner (SS, 0.63 V, 100 °C). Slack is the worst over every endpoint in the
+unit.
 
 .. list-table::
    :header-rows: 1
@@ -433,60 +436,60 @@ the worst over every endpoint in the unit.
      - End point
      - Slack, lean (ps)
    * - fol_acq
-     - 1,360.2
+     - 1,057.2
      - ``u_acq/cyc_r[1]``
-     - ``u_acq/energy_r[23]``
-     - 1,360.2
+     - ``u_acq/metric_level_r[39]``
+     - 1,057.2
    * - fol_sync
-     - 1,572.9
-     - ``u_sync/cyc_r[4]``
-     - ``u_sync/v_re_r[14]``
-     - 1,393.8
+     - 1,435.7
+     - ``u_sync/cyc_r[2]``
+     - ``u_sync/w_re_r[28]``
+     - 1,435.7
    * - fol_fade
-     - 1,473.7
-     - ``g_fade.u_fade/cyc_r[1]``
-     - ``g_fade.u_fade/prod_rr_r[28]``
+     - 1,600.6
+     - ``g_fade.u_fade/u_div_pos/over_r``
+     - ``g_fade.u_fade/group_end_r``
      - absent
    * - fol_mf
-     - 769.1
+     - 762.3
      - ``u_mf/u_scale/amp_pos_r``
      - ``u_mf/et_prod_r[26]``
-     - 769.1
+     - 762.3
    * - fol_ingress
-     - 1,658.1
-     - ``i_s_axis_tuser[1]``
+     - 1,654.2
+     - ``i_s_axis_tuser[0]``
      - ``u_ingress/u_fifo/slots_r[8][30]``
-     - 1,652.8
+     - 1,654.2
    * - fol_spill
-     - 1,975.4
+     - 1,993.9
      - ``i_m_axi_awready``
-     - ``u_spill/u_wr/trk_r[156]``
-     - 1,975.4
+     - ``u_spill/u_wr/trk_r[102]``
+     - 1,997.7
    * - fol_jobq
-     - 1,846.3
+     - 1,505.6
      - ``i_m_axi_rvalid``
-     - ``u_jobq/u_fetch/end_left_r[6]``
-     - 1,846.3
+     - ``u_jobq/g_bank[1].u_bank_ram`` macro ``ce_in``
+     - 1,507.1
    * - fol_siso
-     - 1,194.3
-     - ``u_siso/u_ctrl/o_cfg[56]``
-     - ``u_siso/u_dp/cor_r[74]``
-     - 1,394.5
+     - 1,158.2
+     - ``u_siso/u_dp/s2_tag_r[20]``
+     - ``u_siso/u_dp/cor_r[130]``
+     - 1,325.6
    * - fol_ilv
-     - 1,655.8
-     - ``u_ilv/wr_top_r``
-     - ``u_ilv/u_ext_ram`` macro ``wmask_in[12]``
-     - 1,655.8
+     - 1,717.7
+     - ``u_ilv/outer_r``
+     - ``u_ilv/u_ext_ram`` flop tail ``tail_rdata_r[40]``
+     - 1,717.7
    * - fol_out
      - 1,853.9
      - ``i_m_axi_wready``
      - ``u_out/o_w[5]``
      - 1,853.9
    * - fol_regs
-     - 1,081.3
-     - ``u_acq/o_tok[697]``
-     - ``u_regs/u_prof/o_hold_cnt[94]``
-     - 1,081.3
+     - 1,519.4
+     - ``i_apb_paddr[9]``
+     - ``u_regs/u_cnt/o_iter_bits_cnt[34]``
+     - 1,542.4
    * - fol_axi_wr_arb
      - 2,190.4
      - ``i_m_axi_wready``
@@ -496,32 +499,36 @@ the worst over every endpoint in the unit.
      - 1,479.4
      - ``i_m_axi_bid[0]``
      - ``o_m_axi_bready``
-     - 1,479.4
+     - 1,478.8
 
 Every unit meets 320 MHz in both builds, with no negative slack anywhere, so
 no timing exception is needed. The start and end points are those of the
-default build. The tightest unit is ``fol_mf``, where the path runs from the
-scale sign through the timing-error product. In ``fol_siso`` the worst default
-path ends in the max* correction register and has 1,194.3 ps, and the worst
-lean path, in the extrinsic output stage (``u_dp/u_out``), has 1,394.5 ps.
-The worst ``fol_regs`` path starts in ``fol_acq``. The worst ``fol_ilv``
-path ends at the lane mask of the extrinsic store, which one gate drives into
-many macro pins. Its fanout is buffered only at placement, so that slack is
-pessimistic.
+default build. The tightest unit is ``fol_mf`` (762.3 ps), where the path
+runs from the scale sign through the timing-error product. Next is
+``fol_acq`` (1,057.2 ps), from the slot cycle count through the operand
+select of the shared multiplier into the product of the metric and L². In
+``fol_siso`` the worst default path runs through an ACS unit into the max*
+correction register, and the worst lean path, at 1,325.6 ps, lies in the
+extrinsic output stage (``u_dp/u_out``). The worst ``fol_ilv`` path
+runs from the half-iteration flag through the read address and the row
+divider of the extrinsic store into the read register of its flop tail. The
+worst paths from ``i_rst_n`` have 1,539.1 ps in both builds.
 
-Area by unit
-~~~~~~~~~~~~
+Area before and after the area review
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth-unit`` on each unit, on the RTL before the RAM
-mapping of the inventory above and the changes of the area review below,
-and on the current RTL. Cell counts and areas are of standard cells, and
-macro area is the macros' own footprint. fol_jobq, fol_spill and fol_ilv
-take no build parameter and contain no fade logic, so one run stands for
-both builds. fol_regs is unchanged, and the lean run of fol_siso was not
-repeated, so their after columns repeat the before runs. The RTL of
-fol_siso is unchanged too, but its two default runs differ by 615 cells
-(70 µm²), all in ``u_dp.u_out``. That is the spread between runs of the
-flow, so smaller differences in this table are not significant. The fol_siso
+This table is the record of the area review below and does not give the
+present RTL, which the tables above give. It was measured by
+``make synth-unit`` on each unit, on the RTL before the RAM mapping of the
+inventory above and the changes of the area review, and on the RTL right
+after them. Cell counts and areas are of standard cells, and macro area is
+the macros' own footprint. fol_jobq, fol_spill and fol_ilv take no build
+parameter and contain no fade logic, so one run stands for both builds.
+fol_regs is unchanged, and the lean run of fol_siso was not repeated, so
+their after columns repeat the before runs. The RTL of fol_siso is
+unchanged too, but its two default runs differ by 615 cells (70 µm²), all
+in ``u_dp.u_out``. That is the spread between runs of the flow, so smaller
+differences in this table are not significant. The fol_siso
 rows predate the loader change for the port budget, which adds 123 cells to
 ``u_ctrl`` (see the layout document, section RTL changes for the port
 budget).
@@ -623,12 +630,55 @@ Front-end budget
 
 The four front-end units (fol_acq, fol_sync, fol_fade and fol_mf) must
 together stay within 111,993 cells in ``make synth``, and each must meet
-320 MHz at the slow corner. The table gives each unit as measured by
-``make synth-unit`` in the default build. The before columns are the RTL
-with the single-stage acquisition and no lead mode. The after columns are
-the RTL with the two-stage acquisition (the coherent hypothesis bank in
-fol_acq, lead mode in fol_sync and fol_mf) and the fol_acq area changes
-listed below.
+320 MHz at the slow corner. In ``make synth`` of the present RTL (default
+build) they take 110,872 cells, 1,121 within the budget, and every unit
+meets 320 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Unit
+     - Cells
+     - Cell area (µm²)
+     - Slack (ps)
+   * - fol_acq
+     - 34,084
+     - 4,186.1
+     - 1,057.2
+   * - fol_sync
+     - 20,674
+     - 2,512.7
+     - 1,435.7
+   * - fol_fade
+     - 24,281
+     - 2,981.2
+     - 1,600.6
+   * - fol_mf
+     - 31,833
+     - 3,877.5
+     - 762.3
+   * - Total
+     - 110,872
+     - 13,557.5
+     -
+
+The margin of 1,121 cells is less than twice the 615 cells by which runs of
+unchanged RTL have differed, so a small change to a front-end unit can use
+it up.
+
+While the two-stage acquisition was designed, each unit was measured by
+``make synth-unit`` in the default build, and the table below keeps those
+runs as the record of the change. The before columns are the RTL with the
+single-stage acquisition and no lead mode. The after columns are the RTL
+with the two-stage acquisition (the coherent hypothesis bank in fol_acq,
+lead mode in fol_sync and fol_mf) and the fol_acq area changes listed
+below. They predate the later changes to the level and floor rules of
+fol_acq and the rounding functions of all four units, which were rewritten
+to return once for the coverage counts. ``make synth-unit`` synthesizes
+each unit as its own top with the block's port delays, while ``make synth``
+keeps every unit as a module of the whole block, so the two sets of figures
+cannot be compared cell for cell.
 
 .. list-table::
    :header-rows: 1
@@ -677,17 +727,15 @@ listed below.
      -
      -
 
-The four units are 1,241 cells within the budget, and every unit meets
-320 MHz. The budget is judged in ``make synth``, which was not run on this
-RTL. Runs of unchanged RTL have differed by up to 615 cells, so the margin
-is only about twice that spread. fol_fade is unchanged. fol_mf is smaller
-because the lead verification sum needs one narrow product where the old
-verification test needed two wide ones.
+In those runs the four units were 1,241 cells within the budget, and every
+unit met 320 MHz. fol_fade is unchanged. fol_mf is smaller because the
+lead verification sum needs one narrow product where the old verification
+test needed two wide ones.
 
 As first written, the new fol_acq took 47,905 cells (5,842.4 µm², 543.9 ps
 of slack), which put the four units 13,165 cells over the budget. Most of
 the growth was in multipliers. The following changes bring it back to the
-figure in the table, and the fol_acq unit test (``dv/tests/acq``) still
+after column above, and the fol_acq unit test (``dv/tests/acq``) still
 matches the model on every output token:
 
 - One 25 × 16 multiplier serves every product of the statistic, one a
@@ -711,11 +759,12 @@ Area review
 ~~~~~~~~~~~
 
 Each unit was reviewed against what it must store and compute. The cell
-breakdowns below come from the Yosys statistics of the runs above
-(``synth_stat.txt`` in each run's ORFS reports). In these runs every flop
-maps to ``DFFHQx4`` (0.364 µm²), and a flop array costs 5 to 7 cells and
-0.7 to 0.85 µm² a bit with its write decode and read multiplexer, against
-0.05 to 0.07 µm² a bit in a macro. The macros now hold 159,936 of the
+breakdowns below come from the Yosys statistics of the ``make synth-unit``
+runs of that review (``synth_stat.txt`` in each run's ORFS reports), so they
+describe the RTL of that time. In these runs every flop maps to ``DFFHQx4``
+(0.364 µm²), and a flop array costs 5 to 7 cells and 0.7 to 0.85 µm² a bit
+with its write decode and read multiplexer, against 0.05 to 0.07 µm² a bit
+in a macro. The macros now hold 159,936 of the
 160,000 bits, so no further array can move into macros without a cut
 elsewhere.
 
@@ -945,7 +994,5 @@ The following checks belong to later stages and were not run by
   placement adds
 - gate-level simulation of the synthesized netlist
 
-The whole-block area and timing rows above were not updated from the
-``make synth`` run of the current RTL. ``make synth-unit`` times a unit with
-its ports at the block's port delays, not at the delays of the units it
-connects to.
+``make synth-unit`` times a unit with its ports at the block's port delays,
+not at the delays of the units it connects to.
