@@ -626,7 +626,7 @@ listed in the README's known issues.
        ``dv/tests/model/test_acq_behind.py``
    * - F3
      - The phase tolerance of verification left out the neighbour term
-       R1·(p(n + 1) − p(n − 1)) in Q, which enters the sum through |Q|, so
+       R1·(p(n + 1) − p(n − 1)) in Q, which enters the sum through the magnitude of Q, so
        the noise-free sum and the phase limit were overstated.
      - low
      - The verification section states the sum and the phase limit with
