@@ -261,7 +261,7 @@ removes that turn and sums the segments. With the sums and differences
 
 (complex, 12-bit parts) and the constants of the table below, hypothesis 0
 gives ``V = 128·(A + E)``, and hypothesis h ≠ 0, with σ the sign of h,
-(c1, s1) = W(|h|) and (c3, s3) = W(3·|h|), gives
+(c1, s1) = ``W(|h|)`` and (c3, s3) = ``W(3·|h|)``, gives
 
 ``V_re = c3·A_re + c1·E_re − σ·(s3·B_im + s1·G_im)``
 

@@ -121,7 +121,7 @@ step starts from. Then, per state:
 - If the state has two branches, the new M is the larger s, saturated to
   -512 to 511. With ``MAXSTAR_EN`` = 1 the new C is entry
   min(floor(d/2), 7) of the max* table (register ``MAXSTAR``, entry i in
-  bits 4i+3 to 4i), where d = |s(b1) - s(b2)| is computed before
+  bits 4i+3 to 4i), where ``d = |s(b1) - s(b2)|`` is computed before
   saturation. With ``MAXSTAR_EN`` = 0 the new C is 0.
 - If the state has one branch left (backward recursion at a pilot step), the
   new M is that s, saturated, and the new C is 0.

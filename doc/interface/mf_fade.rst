@@ -255,7 +255,7 @@ near the real axis, and 1024 is close to the nominal g.
 
 At a nominal interpolant level of 2,048, g is about 1,100 and the
 premultiplied interpolant about 2,200, so fol_mf sees about the same level
-with and without the stage. The output level follows |g|², which is the
+with and without the stage. The output level follows ``|g|²``, which is the
 weighting of the premultiply form. The fixed LLR scale of a burst then stays
 right while the amplitude fades.
 
@@ -491,15 +491,15 @@ statistics update and the last term, the detection passes when vfy > 0.
   output, so no job exists.
 
 The sum compares the coherent correlation with the lead pattern against τ/256
-of the summed magnitudes |y| + |Q|, so it checks the sign pattern and the
+of the summed magnitudes ``|y| + |Q|``, so it checks the sign pattern and the
 phase together. Q also carries the neighbour term R1·(p(n + 1) − p(n − 1)),
 about ±1.02 times the symbol amplitude wherever the two neighbours differ
 (11 of the 19 verified symbols of the default lead), and the term enters
-the sum through |Q|. Noise-free, the default lead at the reset value of
+the sum through ``|Q|``. Noise-free, the default lead at the reset value of
 τ = 64 therefore sums to about 11.2 times the symbol amplitude instead of
 14.25. It stays above 0 for a phase error within ±66° when the first data
 symbol continues the lead one way, and from −63° to +69° when it goes the
-other. Without the neighbour term the limit would be |φ| < 71°.
+other. Without the neighbour term the limit would be ``|φ| < 71°``.
 
 Lead distance. A burst of another profile, with the same preamble, reaches
 verification with a lead that differs from the template in H of the n
