@@ -281,18 +281,57 @@ PROOFS = {
 }
 
 
-# Cut out the RAM wrappers as black boxes, and the multipliers both sides share.
-# A cut multiplier output is one free value seen by gold and gate alike. The RAM
-# read data is not: equiv_make sets the outputs of a black box to undefined,
-# which the induction treats as a constant, and the black box takes the port
-# widths of the wrapper's defaults, so a proof here covers only constant reads.
-RAMS = ["fol_ram_sp", "fol_ram_1r1w"]
+# Cut every RAM wrapper out of both copies. Its read data becomes a primary
+# input that gold and gate share, fresh in every cycle, and its address,
+# enables and write data become outputs compared in every cycle. While those
+# inputs agree, the two RAMs hold the same words and return the same data, so
+# a proof holds for every RAM content and every read.
+RAMS = {"fol_ram_sp": "o_rdata", "fol_ram_1r1w": "o_rd_data"}
+
+# Instance of a RAM wrapper, as written in the unit sources
+RAM_INSTANCE = re.compile(r"\b(" + "|".join(RAMS) + r")\s*#\s*\(.*?\)\s*(\w+)\s*\(", re.S)
 
 
 def source_files(rtl):
     """List the default build's sources, rooted at rtl."""
     names = (ROOT / "rtl" / "fol.f").read_text().split()
     return [str(rtl / Path(name).name) for name in names]
+
+
+def ram_instances(rtl):
+    """List the wrapper and instance name of every RAM wrapper in the sources."""
+    found = set()
+    for path in source_files(rtl):
+        for match in RAM_INSTANCE.finditer(Path(path).read_text()):
+            found.add((match.group(1), match.group(2)))
+    return sorted(found)
+
+
+def ram_cut_commands(rtl):
+    """Turn every RAM read data into a primary input and the RAM inputs into outputs."""
+    instances = ram_instances(rtl)
+    if not instances:
+        return []
+    reads = []
+    inputs = []
+    arrays = []
+    for wrapper, instance in instances:
+        for prefix in (f"{instance}.", f"*.{instance}."):
+            reads.append(f"w:{prefix}{RAMS[wrapper]}")
+            inputs.append(f"w:{prefix}i_*")
+        arrays.append(f"r:MEMID=*{instance}.*")
+    return [
+        f"select -set ram_reads {' '.join(reads)}",
+        f"select -set ram_inputs {' '.join(inputs)}",
+        "select -set ram_inputs @ram_inputs w:*.i_clk %d",
+        f"select -set ram_arrays {' '.join(arrays)}",
+        "expose -input @ram_reads",
+        "expose @ram_inputs",
+        "opt_clean",
+
+        # Check that no wrapper array is left
+        "select -assert-none @ram_arrays t:$mem* %i",
+    ]
 
 
 def add_observers(path, lines):
@@ -324,14 +363,14 @@ def prepare(row, proof, work):
 
     (work / "unmatched.txt").write_text("".join(name + "\n" for name in proof["unmatched"]))
     module = proof["module"]
-    cuts = " ".join(f"--blackboxed-module {name}" for name in RAMS)
     script = []
     for side in ("gold", "gate"):
         script += [
-            f"read_slang {' '.join(source_files(work / side))} --top {module} -DSYNTHESIS {cuts}",
+            f"read_slang {' '.join(source_files(work / side))} --top {module} -DSYNTHESIS",
             f"hierarchy -top {module}",
             "proc",
             "flatten",
+            *ram_cut_commands(work / side),
             "memory_map",
             "opt_clean",
             f"rename {module} {side}",
@@ -339,11 +378,12 @@ def prepare(row, proof, work):
         ]
     script += [
         "design -copy-from gold -as gold gold",
-        *(f"design -copy-from gold {name}" for name in RAMS),
         "design -copy-from gate -as gate gate",
         "equiv_make -blacklist unmatched.txt gold gate equiv",
         "hierarchy -top equiv",
         "opt_merge",
+
+        # Cut the multipliers that both copies share, each one free value seen by both
         "cutpoint t:$mul c:*_gold c:*_gate %u %d",
         f"equiv_induct -ignore-unknown-cells -seq {proof['seq']}",
         "equiv_status -assert",
