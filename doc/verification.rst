@@ -1704,7 +1704,8 @@ proofs of rows that it does not mark so (M129, proved only at the ports of
 fol_siso_ctrl). ``make mutants`` runs the same proofs row by row beside the
 tests, and ``make mutants-all`` calls ``equiv.py --all``. A proof whose row
 has left the table is named and not run. On the shared machine
-``equiv.py --all`` passed all 18 proofs in 351 s, one after the other.
+``equiv.py`` passed the 31 proofs that the table marks in 462 s, one after
+the other, and ``equiv.py M129`` passed in 2 s.
 
 .. code-block:: text
 
@@ -1807,23 +1808,37 @@ outside its own module, so its proof runs on fol_jobq, which contains the
 fetch unit.
 
 Cells that are identical in both copies and have the same inputs are merged
-first. The RAM wrappers are then cut out as black boxes, and so are the
-multipliers that both copies share. A cut multiplier output is one free value
-seen by both copies, which can only make a proof fail and never hides a
-difference. The RAM wrappers are not cut in that way. ``equiv_make`` does not
-know the port directions of a black box, so it sets the read data of every
-RAM wrapper to an undefined value, which the induction without ``-undef``
-treats as a constant, and the black box takes the port widths of the
-wrapper's default parameters (the decision RAM address of fol_ilv shrinks
-from 12 to 8 bits, for example). The proofs of rows on units that contain a
-RAM wrapper (M07, M14, M24, M40, M47, M49, M77 and M176) therefore cover only
-RAM reads that return a constant, and
-must be run again with the read data as free inputs shared by both copies.
-This was found by reading the log of the M40 setup, and the other setups
-were not checked one by one. The RAM ports of fol_spill connect to named
-signals, so their inputs are still compared. For the same reason the flow cannot prove a mutant that changes
-what is written to a RAM, even where the word is rewritten before it is read
-(M48).
+first, and the multipliers that both copies then share are cut. A cut
+multiplier output is one free value seen by both copies, which can only make
+a proof fail and never hides a difference.
+
+fol_spill (staging and ring RAMs), fol_jobq (queue and bank RAMs) and fol_ilv
+(extrinsic, decision and interleaver map RAMs) contain RAM wrappers. Each
+wrapper instance is elaborated with its own parameters and then cut out of
+both copies, so its ports keep the widths of the instance:
+
+* its read data becomes a primary input, shared by both copies, which takes
+  any value in every cycle;
+* its enables, addresses and write data become outputs, which are paired and
+  must be equal in every cycle, whether or not the enable is set.
+
+Nothing is assumed about the RAM contents or about the read timing, so a
+proof holds for every RAM content. The argument runs over the cycles, with
+both RAMs starting from the same content, whatever it is. If the two copies
+agree and their RAM inputs have been equal in every earlier cycle, both RAMs
+hold the same words and return the same read data, and that data is
+one of the values that the shared input takes in the induction step. The step
+then shows that the copies and their RAM inputs agree in the next cycle too.
+An unequal address, enable or write word is a difference in the cycle where
+it appears, even if the enable is low or the word is rewritten before it is
+read. Such a mutant cannot be proved with this flow (M48, which is killed by
+an assertion). The script fails if an array of a wrapper is left after the
+cut, which would mean that one of its ports was not found.
+
+Before this cut the wrappers were black boxes whose read data the induction
+took as a constant, at the port widths of the wrapper's default parameters.
+The proofs of M07, M14, M24, M40, M47, M49, M77 and M176 were run again with
+the cut, with the same unpaired signals and observers, and all eight hold.
 
 M22 is proved on the original design alone, because its equivalence rests on
 an arithmetic bound and not on a relation between the copies. The sby job
@@ -1945,6 +1960,53 @@ rows that the unit tests kill, and with a copy of M140 whose first warm-up
 step reads its set instead of starting from 0. With the port check alone, a
 bounded run of 20 cycles from reset finds the port difference of M142 in
 cycle 9.
+
+With the RAM cut these checks were repeated on the units with RAM wrappers.
+M07 and M14 fail with ``b_valid_r`` paired, the M40 setup fails on M41, the
+M77 setup on M78 and the M176 setup on M175, and M47, M49, M77 and M176 fail
+without their observers. The table below gives the runs that check the cut
+itself. M161, M167 and M179 are rows that the fol_spill tests kill, and their
+difference reaches nothing but a RAM port. The last three gates are faults
+planted on a copy of the RTL for the check. The last column gives the result
+of the earlier flow, whose RAM read data was constant, and for the last gate
+also that of a run with the cut but with the RAM inputs left as internal
+wires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 30 26
+
+   * - Setup
+     - Gate
+     - With the cut
+     - Earlier flow
+   * - M07
+     - M167, staging address from the wrong symbol bit
+     - fails, only the staging RAM address differs
+     - fails
+   * - M24
+     - M161, aborted flag not set in the ring word
+     - fails, only the word written to the ring RAM differs
+     - fails
+   * - M176
+     - M179, ring port given to a token outside the read phase
+     - fails, only the ring RAM enable, write enable, address and write data
+       differ
+     - fails
+   * - M07
+     - ``stage_wdata = '0;``, the staging word read back is dropped
+     - fails
+     - proved
+   * - M176
+     - ``adm_r.seq <= '0;``, the sequence number read from the ring RAM is
+       dropped
+     - fails
+     - proved
+   * - M47
+     - ``.i_wr_en (i_rst_n || fl_chk_r)``, the decision RAM is written in
+       reset
+     - fails, only the write enable of the decision RAM differs
+     - proved, and proved with the RAM inputs left internal
 
 Waivers of mutants
 ~~~~~~~~~~~~~~~~~~

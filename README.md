@@ -105,8 +105,13 @@ passed, `make formal` passed 18 of 18 tasks, `make test` passed 243 tests
 with 9 strict expected failures in 3,722 s, `make synth-lean` passed with
 180,658 cells, `make mutants` closed all 262 rows of the table in 802 s on
 8 workers (229 killed, 31 proved equivalent, 2 waived) and `make coverage`
-passed. Commits after that run change only the README and the documents
-and one comment in `dv/mutants/equiv/equiv.py`.
+passed. Since that run the mutant proofs cut every RAM wrapper to read
+data that is free in every cycle and inputs that are compared
+(`doc/verification.rst`, Equivalence proofs). After that change
+`make mutants JOBS=3` closed all 262 rows again in 1,694 s (229 killed, 31
+proved equivalent, 2 waived), and `equiv.py` passed its 31 proofs. The
+other targets were not run again, and the rest of the commits change only
+the README and the documents.
 
 These targets run outside CI:
 
@@ -184,7 +189,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
-| Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent (8 of them only for constant RAM reads, see the known issues), 2 waived (M25, M129), 0 not closed, 802 s on 8 workers inside `.ci/run` | `make mutants` |
+| Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 1,694 s on 3 workers of a busy machine | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
@@ -315,13 +320,6 @@ meet the same budget when joined (`doc/layout.rst`).
   random values before reset, so some bits that the ports never drive count
   as toggled, and several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
-- Mutant proofs: the equivalence flow of `dv/mutants/equiv/equiv.py` cuts
-  the RAM wrappers as black boxes whose read data Yosys sets to an undefined
-  value, which the induction treats as a constant, with the port widths of
-  the wrappers' defaults. The proofs of M07, M14, M24, M40, M47, M49, M77
-  and M176, whose units contain RAM wrappers, therefore cover only RAM reads
-  that return a constant, and `make mutants` counts them as proved. They must be run again with the read data as free inputs shared by
-  both copies (`doc/verification.rst`, Mutants).
 - Mutants: two rows of the table are waived, the most allowed. M129 is
   equivalent at the ports of fol_siso_ctrl, but fol_siso_dp loads its stage
   registers from the buffer that an idle lane selects, and no proof over the
