@@ -3,6 +3,7 @@
 import fcntl
 import os
 import time
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -23,6 +24,25 @@ COVERAGE_DIR = os.environ.get("FOL_COVERAGE_DIR")
 # Split functions, because the one that registers the top level's coverage
 # points otherwise takes g++ about 8 CPU minutes at -O2 instead of 30 s
 COVERAGE_ARGS = ["--coverage-line", "--coverage-toggle", "--coverage-user", "--output-split-cfuncs", "1000"]
+
+
+class ModelOutcomeMiss(AssertionError):
+    """The design matched the model in every check, and only the model's own outcome misses the test's requirement.
+
+    A cocotb test raises it for such a verdict, and run() raises it again
+    when it is the only failure of the simulation, so that an expected
+    failure can name it and still fail on any other.
+    """
+
+
+def failure_types(results_xml):
+    """Exception type and message of every failed test case of a cocotb results file."""
+    failures = []
+    for case in ElementTree.parse(results_xml).getroot().iter("testcase"):
+        for failure in list(case.iter("failure")) + list(case.iter("error")):
+            failures.append((case.get("name"), failure.get("type", ""), failure.get("message", "")))
+    return failures
+
 
 # Parameters that tell the lean build from the default one
 BUILD_PARAMETERS = ("FADE_EN", "MAXSTAR_EN")
@@ -163,18 +183,38 @@ def run(
     # Keep the results file in the build folder, one per process, so parallel
     # and mutant runs never read each other's verdicts
     results_xml = build_dir / f"results-{os.getpid()}-{test_module}.xml"
-    results = runner.test(
-        results_xml=str(results_xml),
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        test_dir=str(test_dir),
-        testcase=testcase,
-        seed=seed,
-        plusargs=plusargs,
-        extra_env=env,
-    )
-    total, failed = get_results(results)
+    results_xml.unlink(missing_ok=True)
+
+    # The cocotb runner exits under pytest when a test fails, so read its results file here
+    exit_code = 0
+    try:
+        runner.test(
+            results_xml=str(results_xml),
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            build_dir=str(build_dir),
+            test_dir=str(test_dir),
+            testcase=testcase,
+            seed=seed,
+            plusargs=plusargs,
+            extra_env=env,
+        )
+    except SystemExit as exc:
+        exit_code = exc.code
+        if not results_xml.exists():
+            raise AssertionError(f"{test_module}: the simulation exited with {exit_code} and left no results") from exc
+    total, failed = get_results(results_xml)
     print(f"{test_module}: {total - failed} of {total} cocotb tests passed", flush=True)
     assert total > 0, f"{test_module} ran no test"
-    assert failed == 0, f"{test_module}: {failed} of {total} cocotb tests failed"
+    assert failed or not exit_code, f"{test_module}: the simulation exited with {exit_code}"
+    if not failed:
+        return
+
+    # Tell a miss of the model's own outcome from every other failure
+    failures = failure_types(results_xml)
+    for name, kind, message in failures:
+        print(f"{test_module}.{name}: {kind}: {message[:2000]}", flush=True)
+    summary = f"{test_module}: {failed} of {total} cocotb tests failed"
+    if failures and len(failures) == failed and all(kind == ModelOutcomeMiss.__name__ for _, kind, _ in failures):
+        raise ModelOutcomeMiss(f"{summary}, each only on the model's own outcome")
+    raise AssertionError(summary)

@@ -11,7 +11,7 @@ import fe_checks
 from fe_checks import ChannelPlan, Part
 from model import burst, channel, frontend, records
 from test_frontend import FADE_EN, FrontEndCase, profile_with
-from top_env import top_entries
+from top_env import ModelOutcomeMiss, top_entries
 
 # Es/N0 of the K = 1,024 operating point
 OPERATING_ESN0_DB = 0.8
@@ -455,7 +455,8 @@ async def foreign_lead_refused(dut):
 
 # pytest entry points
 def expected_failure(testcase, reason):
-    return pytest.param(testcase, marks=pytest.mark.xfail(strict=True, reason=reason))
+    """A case that must fail on the model's own outcome alone; any other failure fails it."""
+    return pytest.param(testcase, marks=pytest.mark.xfail(strict=True, raises=ModelOutcomeMiss, reason=reason))
 
 
 NOISE_VERIFIED = ("verification passes the noise behind one of the 18 preambles that have no lead and makes a job, "

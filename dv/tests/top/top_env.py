@@ -27,6 +27,10 @@ PAYLOAD_FILL = 0xA5
 RESP_SLVERR = 2
 RESP_DECERR = 3
 
+# Start of an error that the model's own outcome gives, not the design
+STIMULUS = "stimulus: "
+ModelOutcomeMiss = runner.ModelOutcomeMiss
+
 
 class WatchdogExpired(AssertionError):
     pass
@@ -698,12 +702,12 @@ class Scoreboard:
         if job.source != "model":
             pass
         elif job.require is not None and expect.status != job.require:
-            self.env.error(f"{tag}: the model gives {records.STATUS_NAMES[expect.status]}, "
+            self.env.error(f"{STIMULUS}{tag}: the model gives {records.STATUS_NAMES[expect.status]}, "
                            f"the test requires {records.STATUS_NAMES[job.require]}")
         if job.source == "model" and job.require == records.STATUS_OK and job.info is not None \
                 and expect.payload is not None:
             if expect.payload != records.payload_bytes(job.info):
-                self.env.error(f"{tag}: the model's payload is not the transmitted one")
+                self.env.error(f"{STIMULUS}{tag}: the model's payload is not the transmitted one")
         self.log.info("%s: %s, %d iterations, early stop %d", tag,
                       records.STATUS_NAMES.get(comp["status"], comp["status"]),
                       expect.status_fields.get("iterations", 0),
@@ -800,10 +804,22 @@ class Env:
         (self.deferred if defer else self.errors).append(message)
 
     def check(self, final=False):
+        """Fail on any error so far, deferred ones too when final.
+
+        A test whose only errors are outcomes of the model that break its
+        own requirements (messages that begin with STIMULUS) fails with
+        ModelOutcomeMiss, so that its expected failure shows any other
+        failure as one.
+        """
         errors = self.errors + [f"testbench listener failed: {f}" for f in self.mem.failures]
         errors += self.deferred if final else []
-        if errors:
-            raise AssertionError(f"{len(errors)} errors, first: {errors[0]}")
+        if not errors:
+            return
+        mismatches = [message for message in errors if not message.startswith(STIMULUS)]
+        listing = "\n  ".join((mismatches or errors)[:12])
+        if mismatches:
+            raise AssertionError(f"{len(errors)} errors, {len(mismatches)} of them against the model:\n  {listing}")
+        raise ModelOutcomeMiss(f"{len(errors)} outcomes of the model miss the test's requirements:\n  {listing}")
 
     def summary(self):
         sb = self.scoreboard
