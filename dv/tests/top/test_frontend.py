@@ -202,11 +202,9 @@ class FrontEndCase:
         self.log.info("stimulus and rings saved in %s", path)
 
     def finish(self):
+        """Fail on every error, the deferred spill checks of the scoreboard and failed listeners included."""
         self.dump()
-        errors = self.env.errors
-        if errors:
-            listing = "\n  ".join(errors[:12])
-            raise AssertionError(f"{len(errors)} mismatches with the model:\n  {listing}")
+        self.env.check(final=True)
 
     async def run(self, during=None):
         await self.bring_up()
