@@ -31,11 +31,23 @@ def parse_header(path=HEADER):
 
 
 def parse_rst(path=RST):
-    """Register offsets from the register table of the specification."""
+    """Register offsets, array counts, the ID value and counter indices from the specification's tables."""
     values = {}
     text = path.read_text()
-    for match in re.finditer(r"\*\s+-\s+``?(0[xX][0-9a-fA-F]+)``?\s*\n\s+-\s+``([A-Z0-9_]+)``", text):
-        values[f"FOL_REG_{match.group(2)}"] = int(match.group(1), 0)
+
+    # Register map rows: offset, name with an optional element count, type, reset
+    row = re.compile(r"^\s+\*\s+-\s+(0[xX][0-9a-fA-F_]+)\s*\n\s+-\s+``([A-Z][A-Z0-9_]*)(?:\[(\d+)\])?``\s*\n"
+                     r"\s+-\s+([A-Z0-9]+)\s*\n\s+-\s+(\S+)", re.MULTILINE)
+    for offset, name, count, _, reset in row.findall(text):
+        values[f"FOL_REG_{name}"] = int(offset.replace("_", ""), 16)
+        if count:
+            values[f"FOL_{name}_COUNT"] = int(count)
+        if name == "ID":
+            values["FOL_ID_VALUE"] = int(reset.replace("_", ""), 0)
+
+    # Event counter indices
+    for index, name in re.findall(r"^\s+\*\s+-\s+(\d+)\s*\n\s+-\s+``(CNT_[A-Z_]+)``", text, re.MULTILINE):
+        values[f"FOL_{name}"] = int(index)
     return values
 
 
