@@ -37,6 +37,150 @@ unit code.
    * - ``test_load_ci_macros`` (``dv/tests/load``)
      - the ``ci`` load case, and ``ci_lean`` on the lean build
 
+Top-level testbench
+-------------------
+
+The tests in ``dv/tests/top/`` share one environment (``top_env.py``): a
+channelizer source, an AXI memory with stalls and injected error responses,
+an APB driver, monitors of both buses and a scoreboard. The scoreboard takes
+every job's spill from the front-end model, compares the ring content when
+the decoder fetches the job's header, runs the decoder model on it and
+compares the completion entry, the status record and the payload of every
+completion in slot order. A job that never completes, a completion that no
+job expects and a decoded job without a fetch all fail the test. The
+front-end tests (``FrontEndCase`` in ``test_frontend.py``, also used by
+``test_link_top.py`` and ``test_acquisition.py``) add a monitor that
+compares every spill write beat with the model as it is written.
+
+Some errors come from the model's own outcome, not from the design: the
+model spills a burst where the test requires none, refuses none where it
+requires a refusal, or decodes with CRC_FAIL where the test requires OK.
+Their messages begin with ``stimulus:``. A test whose only errors are of
+this kind fails with ``ModelOutcomeMiss`` (``dv/common/runner.py``), and a
+test with any other error fails with ``AssertionError``. Because the cocotb
+runner ends a failed simulation with ``SystemExit`` under pytest, the runner
+reads the exception type of each failed case from the results file and
+raises ``ModelOutcomeMiss`` only when every failure has that type. Every
+strict expected failure names ``ModelOutcomeMiss`` in its mark, so a case
+that fails for another reason, such as a mismatch with the model, a missing
+completion, a watchdog or a build error, is reported as a failure. When you
+add an expected failure, give its mark ``raises=ModelOutcomeMiss`` and begin
+the messages of its unmet requirements with ``stimulus:``.
+
+Every test in ``dv/tests/top/`` and ``dv/tests/load/`` was read against
+these questions: what it checks, against which expected value, and whether
+it would still pass if the block completed nothing, wrote no spill, dropped
+a burst, reported another channel's result or a wrong status or count. Each
+suspected weakness was tried with a fault planted in a copy of ``dv/`` under
+the build folder, never in the product or the committed testbench. The
+table lists what was found and changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Test
+     - Weakness
+     - Change
+     - Fault that now fails it
+   * - The strict expected failures of ``test_acquisition.py``
+       (``weak_behind_strong``, ``preamble_like_noise``,
+       ``preamble_like_noise_second``, ``false_candidate`` and
+       ``false_commit_ahead`` in the default build, the last three less
+       ``false_candidate`` in the lean build)
+     - The mark accepted any failure, so a block that completed nothing,
+       or a build that failed, still counted as the expected failure.
+     - The mark names ``ModelOutcomeMiss``, which the case raises only
+       when the design matched the model in every check.
+     - Completion entries hidden from the scoreboard: ``XFAIL`` before,
+       ``FAILED`` after (``preamble_like_noise`` and
+       ``weak_behind_strong``, default build).
+   * - Every ``FrontEndCase`` test (``test_frontend.py``,
+       ``test_link_top.py``, ``test_acquisition.py``)
+     - The verdict read the plain error list only. The scoreboard's
+       deferred comparison of the spilled header and LLRs at the fetch, and
+       any check that failed by raising inside a memory listener (the
+       memory model catches those so that they never turn into SLVERR),
+       were dropped.
+     - The verdict is ``Env.check(final=True)``, which includes both.
+     - An exception raised in the completion listener: passes before,
+       fails after (``one_channel_clean``, default build).
+   * - Every top-level test (``regmap.py``)
+     - Register offsets, counter indices and the ID value came from
+       ``sw/fol_regs.h``, which ships with the design, and the parser of
+       the specification's table, meant as a fallback, matched no row. A
+       header that departed from the specification together with the RTL
+       would have passed.
+     - The parser reads the register map and the counter table, and
+       ``test_regmap.py`` holds the header to them (65 values).
+     - A header with the indices of ``CNT_DETECT`` and
+       ``CNT_FALSE_ALARM`` swapped fails ``test_regmap.py``.
+
+The eight expected failures fail on the present design for the reasons
+their marks give. In each the design matches the model bit for bit, and
+only the model's outcome misses the requirement: ``weak_behind_strong``
+decodes the weak burst of channel 54 with CRC_FAIL, the two
+``preamble_like_noise`` cases verify the noise behind one preamble (17 of
+18 detections refused on channel 23, or 16 of 17 on channel 121) and
+decode it with CRC_FAIL, ``false_candidate`` verifies the decoy on channel
+80 and loses the burst, and ``false_commit_ahead`` makes no job on channel
+82.
+
+The other tests take every expected value from the model, the stimulus or
+the specification. The faults below were run on one test each in the
+default build, and each test failed on the mismatch the fault makes. The
+channel and status faults change the completion entry as the memory model
+stores it, so the scoreboard and the memory see the same wrong entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 30 35
+
+   * - Fault
+     - Test
+     - Failure
+   * - Completion entries never reach the scoreboard
+     - ``test_top`` ``one_channel``, ``test_resets``
+       ``channel_reset_in_burst``, ``test_reprofile``
+     - watchdog or drain time-out with the jobs outstanding
+   * - Bit 0 of the channel of every completion entry inverted
+     - ``test_top`` ``one_channel``, ``test_ports``
+       ``axi_layouts_and_strobes``, ``test_frontend``
+       ``interleaved_awgn``
+     - a completion of a channel that expects no job
+   * - Bit 0 of the status of every completion entry inverted
+     - ``test_top`` ``one_channel``, ``test_axi_errors``
+     - completion entries differ from the model
+   * - Every AXI read returns zeros
+     - ``test_top`` ``one_channel``, ``test_link_top`` ``clarke_faded``
+     - fetch errors where the model decodes
+   * - Every event counter reads one more
+     - ``test_rings`` ``ring_full`` and ``reset_job_pending``,
+       ``test_decode_stop``
+     - counters differ from the model or the plan, and in
+       ``reset_job_pending`` the channel reset that waits for the count
+       comes early, so a job never completes
+   * - Every APB access that expects PSLVERR expects none
+     - ``test_ports`` ``apb_port_bits``
+     - the APB master raises, and the simulation ends without a pass
+
+``test_reset_edges``, ``apb_setup_in_reset`` and the checks after a block
+reset compare APB wait states, read data and the cycles of TREADY low with
+fixed values of the specification. No fault was run on them.
+
+The load test (``dv/tests/load``) compares every completion slot, status
+record and payload of the memory dump with the model's jobs, its counters
+with the model's detections and jobs, and every header write with a fetch.
+The ``ci`` case was run once (``run.run`` with two workers, 230 s), and it
+passed with 256 of 256 jobs matched. Its checker ``check.py`` was then run
+on copies of that run's results, and every copy failed: with the completion
+area removed from the dump (257 failures, every slot unknown to the model),
+with bit 0 of the channel of the first completion entry inverted (its
+status record and payload differ from the model's job of that channel),
+with bit 0 of its status inverted (its entry differs), and with
+``CNT_JOB_DONE`` read one higher (it differs from ``CNT_JOB_CREATED`` and
+``COMP_HEAD``).
+
 Load test
 ---------
 

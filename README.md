@@ -139,6 +139,7 @@ for detection, verification, tracking, spilled LLRs and headers,
 `test_resets.py`, `test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
 range edges and Doppler rate, `test_ports.py` for every bit of the bus ports,
+`test_regmap.py` for the register header against the specification's tables,
 `test_rings.py` for full rings, busy channels and channel resets in the spill
 and the queue, `test_reprofile.py` for a commit on the cycle a burst ends,
 `test_acquisition.py` for bursts at the operating point, alone and behind a
@@ -243,7 +244,10 @@ meet the same budget when joined (`doc/layout.rst`).
   received all 20 at an amplitude of 150 LSB, 8 at 70 LSB and none at
   48 LSB. The cause was not followed up.
 - Five top-level acquisition tests in `test_acquisition.py` are strict
-  expected failures, because the model gives the same outcome. In
+  expected failures, because the model gives the same outcome. Each must
+  fail with `ModelOutcomeMiss`, which it raises only when the design
+  matched the model in every check, so any other failure fails it
+  (verification document, section Top-level testbench). In
   `weak_behind_strong` (default build only) the weak burst one minimum guard
   behind a burst 19.2 dB stronger is detected and spilled exactly as in the
   model, but the model decodes it with CRC_FAIL, so the completion that the
