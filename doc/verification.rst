@@ -181,6 +181,12 @@ with bit 0 of its status inverted (its entry differs), and with
 ``CNT_JOB_DONE`` read one higher (it differs from ``CNT_JOB_CREATED`` and
 ``COMP_HEAD``).
 
+With these changes every test in ``dv/tests/top/`` was run on the present
+design in both builds, the macro-mapped runs included: 85 passed, and the
+eight expected failures failed with ``ModelOutcomeMiss``. The faults were
+run in the default build only, and no whole ``make test`` was run after the
+changes.
+
 Load test
 ---------
 

@@ -105,8 +105,11 @@ passed, `make formal` passed 18 of 18 tasks, `make test` passed 243 tests
 with 9 strict expected failures in 3,722 s, `make synth-lean` passed with
 180,658 cells, `make mutants` closed all 262 rows of the table in 802 s on
 8 workers (229 killed, 31 proved equivalent, 2 waived) and `make coverage`
-passed. Commits after that run change only the README and the documents
-and one comment in `dv/mutants/equiv/equiv.py`.
+passed. Commits after that run change the README and the documents, one
+comment in `dv/mutants/equiv/equiv.py`, and the top-level testbench, its
+runner and the register-map check of the verification document's section
+Top-level testbench. After that last change every top-level test and the
+`ci` load case were run again on their own, not in a whole `.ci/run`.
 
 These targets run outside CI:
 
