@@ -9,7 +9,7 @@ LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 .PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
-	link link-fixed link-sync link-sync-paired link-fade link-acq link-acq-early link-acq-paired link-acq-behind
+	link link-fixed link-sync link-sync-paired link-fade link-acq link-acq-early link-acq-paired link-acq-behind link-level
 
 all: ci
 
@@ -162,7 +162,7 @@ LINK_ARGS ?=
 
 link:
 	@status=0; \
-	for target in link-fixed link-sync link-sync-paired link-fade link-acq; do \
+	for target in link-fixed link-sync link-sync-paired link-fade link-acq link-level; do \
 	  $(MAKE) --no-print-directory $$target || status=1; \
 	done; \
 	exit $$status
@@ -194,4 +194,10 @@ link-acq-paired:
 
 link-acq-behind:
 	$(PYTHON) dv/link/acq_behind.py --jobs $(JOBS) $(ACQ_ARGS)
+
+# Received share per input amplitude, same bursts at every amplitude
+LEVEL_ARGS ?=
+
+link-level:
+	$(PYTHON) dv/link/level.py --jobs $(JOBS) $(LEVEL_ARGS)
 

@@ -1,0 +1,199 @@
+"""Received bursts against the input amplitude."""
+
+import argparse
+import multiprocessing
+import sys
+import time
+
+import numpy as np
+
+import acq_paired
+import common
+from common import burst, channel, frontend
+
+# The interface specification chooses its scaling for this amplitude and gives no range around it
+NOMINAL = 512.0
+
+AMPLITUDES = (24, 32, 48, 70, 100, 150, 250, 512, 1024)
+MISS_LIMIT = 0.01
+
+# Eb/N0 at BER 1e-4 with ideal synchronization (make link-fixed), by K and build
+IDEAL_EBN0 = {(64, "default"): 7.30, (64, "lean"): 7.31, (1024, "default"): 3.98, (1024, "lean"): 4.04}
+SYNC_LOSS = 0.5
+
+
+def full_scale_db(amplitude):
+    return 20 * np.log10(amplitude / 2048)
+
+
+def stage_levels(run, peak):
+    """Strong-signal floor at the commit and the median levels of the tracked interpolants."""
+    floor = None
+    for n in run.detects:
+        if abs(n - frontend.ACQ_HOLD - peak) < 8:
+            common_part = frontend.rec_common(run.trace[n]["acq"].rec)
+            level, noise = common_part["level"], common_part["noise"] >> 4
+            floor = frontend.ACQ_STRONG / 32 * max(1 - noise * noise / (level * level), 0) if level else 0.0
+            break
+
+    # Take the strobed interpolants of track mode, after fol_sync and after fol_fade
+    synced, weighted, zeros = [], [], []
+    for stages in run.trace:
+        if frontend.rec_common(stages["mf"].rec)["mode"] != frontend.MODE_TRACK:
+            continue
+        for k in range(stages["sync"].interp_cnt):
+            if not (stages["sync"].interp_strobe >> k) & 1:
+                continue
+            synced.append(np.hypot(*stages["sync"].interp[k]))
+            weighted.append(np.hypot(*stages["fade"].interp[k]))
+            zeros.append(all(-128 <= part < 128 for part in stages["fade"].interp[k]))
+    if not synced:
+        return floor, None, None, None
+    return floor, float(np.median(synced)), float(np.median(weighted)), float(np.mean(zeros))
+
+
+def burst_task(task):
+    """Outcome of every burst of the task at every amplitude, on the same bursts and noise."""
+    rng = np.random.default_rng(task["seed"])
+    profile = common.link_profile(task["k"])
+    cfg = common.link_config(profile, task["build"] == "default", task["config"])
+    table = common.maxstar_table() if task["build"] == "default" else None
+    rate_max = 2.0 * min(cfg.doppler_rate_max, 2047) / 2 ** 32
+    tally = {amplitude: dict(bursts=0, received=0, no_commit=0, refused=0, failed=0, bit_errors=0,
+                             bits=0, false_jobs=0, stages=[]) for amplitude in task["amplitudes"]}
+    for _ in range(task["count"]):
+        bst = burst.random_burst(rng, profile)
+        impairments = channel.random_impairments(rng, max_freq=task["max_freq"], max_rate=rate_max,
+                                                 delay_range=common.LEAD_IN, esn0_db=task["esn0"])
+        total = int(impairments.delay) + 2 * len(bst.alpha) + 32
+        samples, _ = channel.receive(bst, total, impairments, rng)
+        peak = impairments.delay + 63
+
+        for amplitude in task["amplitudes"]:
+            counts = tally[amplitude]
+            counts["bursts"] += 1
+            counts["bits"] += profile.k
+
+            # Quantize at this amplitude, then apply the gain ahead of the block
+            i_val, q_val = burst.quantize_iq(samples, amplitude)
+            i_val = np.clip(i_val * task["gain"], -2048, 2047)
+            q_val = np.clip(q_val * task["gain"], -2048, 2047)
+            run = frontend.run_channel(0, list(zip(i_val.tolist(), q_val.tolist())), cfg, trace=True)
+            counts["stages"].append(stage_levels(run, peak))
+
+            # Sort the jobs into the one of this burst and false ones
+            own = [job for job in run.bursts if job.detect_sample is not None
+                   and abs(job.detect_sample - frontend.ACQ_HOLD - peak) < 8]
+            counts["false_jobs"] += len(run.bursts) - len(own)
+            if not own:
+                commits = [n for n in run.detects if abs(n - frontend.ACQ_HOLD - peak) < 8]
+                counts["refused" if commits else "no_commit"] += 1
+                counts["bit_errors"] += profile.k
+                continue
+            decided = common.decode_fixed(profile, own[:1], table)[0]
+            errors = int(np.count_nonzero(decided != bst.info))
+            counts["bit_errors"] += errors
+            counts["received" if errors == 0 else "failed"] += 1
+    return task["build"], task["esn0"], tally
+
+
+def stage_line(stages):
+    """Medians over the bursts of a point, each figure over the bursts that reached its stage."""
+    def median(index, scale=1.0):
+        values = [row[index] * scale for row in stages if row[index] is not None]
+        return f"{np.median(values):.3g}" if values else "none"
+    return (f"strong-signal floor at the commit {median(0)}, tracked interpolant {median(1)}, after fol_fade "
+            f"{median(2)}, matched-filter entries at 0 {median(3, 100)}%")
+
+
+def judged(amplitude, args):
+    return args.range[0] <= amplitude <= args.range[1]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Received share of bursts per input amplitude on the model")
+    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
+    parser.add_argument("--build", choices=["default", "lean", "both"], default="both")
+    parser.add_argument("--k", type=int, default=64, help="information bits per burst")
+    parser.add_argument("--bursts", type=int, default=64, help="bursts per Es/N0 and build")
+    parser.add_argument("--chunk", type=int, default=8, help="bursts per worker task")
+    parser.add_argument("--esn0", type=float, nargs="+", default=[10.0, 0.8], help="Es/N0 points in dB")
+    parser.add_argument("--operating-point", action="store_true",
+                        help="use the K = 1,024 operating point of each build instead of --esn0")
+    parser.add_argument("--amplitudes", type=float, nargs="+", default=list(AMPLITUDES),
+                        help="signal amplitudes in LSB of the 12-bit samples")
+    parser.add_argument("--range", type=float, nargs=2, default=(NOMINAL, NOMINAL), metavar=("LOW", "HIGH"),
+                        help="amplitudes judged against the targets")
+    parser.add_argument("--max-freq", type=float, default=0.0, help="largest carrier offset in cycles per symbol")
+    parser.add_argument("--gain", type=int, default=1,
+                        help="integer gain on the 12-bit samples, a gain ahead of the block that adds no resolution")
+    parser.add_argument("--set", action="append", metavar="FIELD=VALUE",
+                        help="change a front-end config field, for example --set noise_shift=4")
+    args = parser.parse_args()
+
+    builds = ["default", "lean"] if args.build == "both" else [args.build]
+    profile = common.link_profile(args.k)
+    config = common.parse_changes(args.set)
+    points = {build: ([common.esn0_of(acq_paired.OPERATING_POINT[build], profile)] if args.operating_point
+                      else list(args.esn0)) for build in builds}
+    print(f"link-level: K = {args.k}, {args.bursts} bursts per point, amplitudes "
+          f"{', '.join(f'{a:g}' for a in args.amplitudes)} LSB, carrier offsets up to {args.max_freq} cycle per "
+          f"symbol, gain {args.gain}, jobs {args.jobs}", flush=True)
+    if config:
+        print(f"changes: {args.set}", flush=True)
+    print(f"judged amplitudes {args.range[0]:g} to {args.range[1]:g} LSB. The interface specification states the "
+          f"nominal level of {NOMINAL:g} LSB ({full_scale_db(NOMINAL):.1f} dBFS) and no range", flush=True)
+
+    # Split every point into tasks with their own seeds, the same for every amplitude and build
+    chunks = -(-args.bursts // args.chunk)
+    tasks = [dict(build=build, esn0=esn0, k=args.k, count=args.chunk, amplitudes=args.amplitudes,
+                  max_freq=args.max_freq, gain=args.gain, config=config,
+                  seed=[args.seed, args.k, int(round(1000 * esn0)), int(round(1e4 * args.max_freq)), n])
+             for build in builds for esn0 in points[build] for n in range(chunks)]
+    started = time.time()
+    totals = {}
+    with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
+        for done, (build, esn0, tally) in enumerate(pool.imap_unordered(burst_task, tasks), 1):
+            for amplitude, counts in tally.items():
+                total = totals.setdefault((build, esn0, amplitude), {})
+                for key, value in counts.items():
+                    total[key] = total.get(key, type(value)()) + value
+            if done % 8 == 0 or done == len(tasks):
+                print(f"  {done} of {len(tasks)} tasks, {time.time() - started:.0f} s", flush=True)
+
+    # Report each point and judge the amplitudes in range
+    failures = []
+    for build in builds:
+        for esn0 in points[build]:
+            ebn0 = esn0 - 10 * np.log10(args.k / common.burst_symbols(profile))
+            ber_judged = ebn0 >= IDEAL_EBN0.get((args.k, build), np.inf) + SYNC_LOSS
+            print(f"{build} build, Es/N0 {esn0:.2f} dB (Eb/N0 {ebn0:.2f} dB):", flush=True)
+            for amplitude in args.amplitudes:
+                c = totals[(build, esn0, amplitude)]
+                missed = c["no_commit"] + c["refused"]
+                ber = c["bit_errors"] / c["bits"]
+                line = (f"  amplitude {amplitude:6g} LSB ({full_scale_db(amplitude):6.1f} dBFS): received "
+                        f"{c['received']:4d} of {c['bursts']} ({100 * c['received'] / c['bursts']:5.1f}%), missed "
+                        f"{missed} ({c['no_commit']} no commit, {c['refused']} refused), failed decoding "
+                        f"{c['failed']}, BER {ber:.2e}, false jobs {c['false_jobs']}")
+                verdict = "----"
+                if judged(amplitude, args):
+                    met = missed <= MISS_LIMIT * c["bursts"] and (not ber_judged or ber <= common.BER_TARGET)
+                    verdict = "PASS" if met else "MISS"
+                    if not met:
+                        failures.append(f"{build} build, Es/N0 {esn0:.2f} dB, amplitude {amplitude:g} LSB")
+                print(f"  {verdict} {line.strip()}", flush=True)
+                print(f"       {stage_line(c['stages'])}", flush=True)
+            targets = "missed bursts at most 1 %" + (", BER at most 1e-4 (Eb/N0 at least 0.5 dB above ideal "
+                                                     "synchronization)" if ber_judged else "")
+            print(f"  targets at judged amplitudes: {targets}", flush=True)
+    print(f"link-level: wall time {time.time() - started:.0f} s", flush=True)
+    for failure in failures:
+        print(f"  MISS {failure}", flush=True)
+    print(f"link-level: {'FAIL' if failures else 'all judged amplitudes met their targets'}", flush=True)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
