@@ -254,7 +254,10 @@ shift of 15 on the 4 fraction bits of ``noise`` would round every step to
 0. The normal path keeps its 4 fraction bits and rounds down, so in noise
 F settles up to 2^(noise_shift − 4) LSB under L. At small input levels this
 leaves a floor in noise too, and the early-commit check at 20 to 30 dB
-relies on it. Several strong bursts in a row that are not received raise F further,
+relies on it. The same offset costs weak inputs detections. At Es/N0 0.8 dB
+the floor at the commit is 0.28 for a burst of 24 LSB against 0.19 at the
+nominal 512 LSB, and 8 of 64 such bursts are not committed against 1
+(``make link-level``). Several strong bursts in a row that are not received raise F further,
 as a rise of the background would.
 
 Behind a received burst the level estimate restarts from F at the clean
