@@ -2,6 +2,7 @@
 
 import fcntl
 import os
+import re
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -21,7 +22,15 @@ SVA = ROOT / "dv" / "sva"
 COVERAGE_DIR = os.environ.get("FOL_COVERAGE_DIR")
 # Split functions, because the one that registers the top level's coverage
 # points otherwise takes g++ about 8 CPU minutes at -O2 instead of 30 s
-COVERAGE_ARGS = ["--coverage-line", "--coverage-toggle", "--coverage-user", "--output-split-cfuncs", "1000"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
+
+# Toggle coverage is counted on the ports of the top-level harness only.
+# Toggle points on every signal of the block (about 38,000 bits) made its
+# simulation 2.1 to 2.4 times slower, and make coverage reads none of them.
+TOGGLE_HARNESS = "fol_tb_top"
+
+# A signal declaration without an initializer, which holds no line or branch point
+DECLARATION = re.compile(r"^\s*(input|output|inout|logic|wire|reg|bit|int|integer|(\w+::)?\w+_[te])\b[^=?']*$")
 
 # Parameters that tell the lean build from the default one
 BUILD_PARAMETERS = ("FADE_EN", "MAXSTAR_EN")
@@ -59,6 +68,29 @@ def sva_binds(sources):
         if kind in ("sva", "cov") and unit in units:
             binds.append(path)
     return binds
+
+
+def toggle_control(build_dir, sources):
+    """Write the control file that turns coverage off on the declarations outside the harness.
+
+    Verilator takes a signal's toggle coverage from the line that declares
+    it, so switching coverage off on those lines leaves every line, branch
+    and cover point in place. The file is rewritten only when it changes, to
+    keep the build up to date.
+    """
+    lines = ["`verilator_config"]
+    for source in sources:
+        path = Path(source)
+        if path.stem == TOGGLE_HARNESS:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if DECLARATION.match(text):
+                lines.append(f'coverage_off -file "*/{path.name}" -lines {number}')
+    control = build_dir / "toggle_ports.vlt"
+    text = "\n".join(lines) + "\n"
+    if not control.exists() or control.read_text() != text:
+        control.write_text(text)
+    return control
 
 
 def _redirect(source):
@@ -135,14 +167,17 @@ def run(
         plusargs += coverage_plusargs(toplevel, sources, parameters or {}, build_name, test_module, testcase)
     runner = get_runner("verilator")
     print(f"runner: building {toplevel} in {build_dir}", flush=True)
+    build_sources = [str(_redirect(s)) for s in sources] + [str(s) for s in sva_binds(sources)]
 
     # Serialize builds of one folder, because pytest-xdist may run several
     # tests of the same build at once; the later ones find it up to date
     build_dir.mkdir(parents=True, exist_ok=True)
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        if counted and toplevel == TOGGLE_HARNESS:
+            build_args += ["--coverage-toggle", str(toggle_control(build_dir, build_sources))]
         runner.build(
-            sources=[str(_redirect(s)) for s in sources] + [str(s) for s in sva_binds(sources)],
+            sources=build_sources,
             hdl_toplevel=toplevel,
             build_dir=str(build_dir),
             parameters=parameters or {},

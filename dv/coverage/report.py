@@ -115,8 +115,10 @@ def load_points(merged, shipped):
             key = (path.name, fields["o"])
             user[key] = user.get(key, 0) + count
             continue
-        if kind == "toggle" and fields["h"] == HARNESS:
-            ports[fields["o"]] = ports.get(fields["o"], 0) + count
+        if kind == "toggle":
+            if fields["h"] == HARNESS:
+                ports[fields["o"]] = ports.get(fields["o"], 0) + count
+            continue
         if path.parent.name != "rtl":
             continue
         if path.name not in shipped:
@@ -212,12 +214,11 @@ def report_build(build, data, out, waivers):
         if count > 0:
             entry[0] += 1
             entry[1] += 1
-        elif kind != "toggle" and waived(key, waivers):
+        elif waived(key, waivers):
             entry[2] += 1
         else:
             entry[1] += 1
-            if kind != "toggle":
-                misses.append(f"{name}:{number}: {kind} {comment}")
+            misses.append(f"{name}:{number}: {kind} {comment}")
 
     # Every shipped file with logic must have points
     for name in shipped:
@@ -227,7 +228,7 @@ def report_build(build, data, out, waivers):
             failures.append(f"{build}: rtl/{name} has no coverage data")
 
     print(f"\ncoverage: {build} build, line and branch points hit of those not waived", flush=True)
-    header = f"{'unit':<8} {'lines':>16} {'branches':>16} {'toggles':>20} {'waived':>7}  result"
+    header = f"{'unit':<8} {'lines':>16} {'branches':>16} {'waived':>7}  result"
     print(header)
     print("-" * len(header))
     total = defaultdict(lambda: [0, 0, 0])
@@ -237,7 +238,7 @@ def report_build(build, data, out, waivers):
                 failures.append(f"{build}: unit {unit} has no coverage data")
             continue
         cells = []
-        for kind in ("line", "branch", "toggle"):
+        for kind in ("line", "branch"):
             hit, count, _ = tally[unit][kind]
             for index in range(3):
                 total[kind][index] += tally[unit][kind][index]
@@ -251,12 +252,9 @@ def report_build(build, data, out, waivers):
         if not ok:
             failures.append(((build, "unit", unit), f"{build}: {unit} lines {line_pct:.1f}%, "
                              f"branches {branch_pct:.1f}%, target {LINE_TARGET:.0f}%"))
-        print(f"{unit:<8} {cells[0]:>16} {cells[1]:>16} {cells[2]:>20} {waived_count:>7}  "
-              f"{'PASS' if ok else 'MISS'}")
-    cells = [f"{total[kind][0]}/{total[kind][1]} {percent(*total[kind][:2]):5.1f}%"
-             for kind in ("line", "branch", "toggle")]
-    print(f"{'block':<8} {cells[0]:>16} {cells[1]:>16} {cells[2]:>20} "
-          f"{total['line'][2] + total['branch'][2]:>7}")
+        print(f"{unit:<8} {cells[0]:>16} {cells[1]:>16} {waived_count:>7}  {'PASS' if ok else 'MISS'}")
+    cells = [f"{total[kind][0]}/{total[kind][1]} {percent(*total[kind][:2]):5.1f}%" for kind in ("line", "branch")]
+    print(f"{'block':<8} {cells[0]:>16} {cells[1]:>16} {total['line'][2] + total['branch'][2]:>7}")
 
     # List the misses for the annotated sources
     miss_file = out / f"misses_{build}.txt"
