@@ -186,6 +186,12 @@ def run(
         )
     print(f"runner: built {toplevel}", flush=True)
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])}
+
+    # Rewrite the assertions of the testbench's own modules only. By default
+    # cocotb rewrites every module it imports, NumPy and SciPy included, which
+    # recompiles them from source in each simulation when bytecode is not
+    # written (PYTHONDONTWRITEBYTECODE) and took about 12 s a start.
+    env["COCOTB_REWRITE_ASSERTION_FILES"] = f"{ROOT / 'dv'}{os.sep}*.py"
     env.update(extra_env or {})
     print(f"running {test_module} on {toplevel} in {build_dir}", flush=True)
     # Keep the results file in the build folder, one per process, so parallel
