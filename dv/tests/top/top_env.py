@@ -8,7 +8,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, First, ReadOnly, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiRam
@@ -319,6 +319,17 @@ class MemoryModel:
             channel.pause = False
 
 
+async def request_change(signals):
+    """Wait until one of a waiting request's signals changes.
+
+    A request that waits for READY repeats the same values in every cycle,
+    so the monitors check it again only when a value changes. Sampling it in
+    every cycle cost several times the simulation itself in tests that hold
+    a channel for a long time.
+    """
+    await First(*(ValueChange(signal) for signal in signals))
+
+
 class AxiRulesMonitor:
     """Checks every address the manager offers: 4 KB, INCR, 8-byte beats."""
 
@@ -340,10 +351,12 @@ class AxiRulesMonitor:
         burst = getattr(dut, f"m_axi_{prefix}burst")
         cache = getattr(dut, f"m_axi_{prefix}cache")
         prot = getattr(dut, f"m_axi_{prefix}prot")
+        request = (valid, ready, addr, length, size, burst, cache, prot, dut.rst_n)
         while True:
             if valid.value != 1:
                 await RisingEdge(valid)
             await ReadOnly()
+            taken = False
             if valid.value == 1 and dut.rst_n.value == 1:
                 if not addr.value.is_resolvable or not length.value.is_resolvable:
                     self.env.error(f"{prefix}: X on address or length while valid")
@@ -359,6 +372,7 @@ class AxiRulesMonitor:
                     if cache.value != 0b0011 or prot.value != 0:
                         self.env.error(f"{prefix}: cache {cache.value} prot {prot.value}, expected 0011 and 000")
                 if ready.value == 1:
+                    taken = True
                     self.bursts[prefix] += 1
                     if prefix == "ar" and addr.value.is_resolvable:
                         for listener in self.read_listeners:
@@ -366,6 +380,11 @@ class AxiRulesMonitor:
                                 listener(int(addr.value))
                             except Exception as exc:
                                 self.env.error(f"read listener failed: {type(exc).__name__}: {exc}")
+
+            # Sleep while the request waits
+            if valid.value == 1 and not taken:
+                await request_change(request)
+                continue
             await RisingEdge(dut.clk)
 
 
@@ -375,8 +394,9 @@ class AxiPortMonitor:
     It fails the test when a write response or a read beat arrives that no
     request is waiting for, and when a ready or valid of the manager is high
     while i_rst_n is low. Listeners see each handshake as it happens. Each
-    channel is sampled only while its valid is high, and the reset checks
-    run only while i_rst_n is low, to keep long tests fast.
+    channel is sampled only while its valid is high and, while a request
+    waits, only when it changes. The reset checks run only while i_rst_n is
+    low, to keep long tests fast.
     """
 
     CHANNELS = ("aw", "w", "b", "ar", "r")
@@ -406,6 +426,9 @@ class AxiPortMonitor:
             await ReadOnly()
             if valid.value == 1 and ready.value == 1 and dut.rst_n.value == 1:
                 self._handshake(name)
+            elif valid.value == 1:
+                await request_change((valid, ready, dut.rst_n))
+                continue
             await RisingEdge(dut.clk)
 
     def _handshake(self, name):
