@@ -3,7 +3,6 @@
 from dataclasses import dataclass
 
 import numpy as np
-from scipy.signal import fftconvolve
 
 from . import burst as tx
 from . import gmsk
@@ -62,6 +61,10 @@ def doppler_filter(doppler, size=None, taps=None, amplitude_response=True):
 
 def clarke_fading(num_samples, doppler, rng, taps=None, size=None):
     """Complex fade of unit mean power; its magnitude is the Rayleigh fade amplitude."""
+    # Import scipy.signal only here, because loading it takes about 2 s and
+    # every simulation that imports this module would pay for it
+    from scipy.signal import fftconvolve
+
     response = doppler_filter(doppler, size, taps)
     extra = len(response)
     in_phase = rng.standard_normal(num_samples + extra) * np.sqrt(0.5)
