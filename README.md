@@ -98,15 +98,13 @@ make ci PYTHON=build/venv/bin/python
 | `make mutants` | the 28 mutants of the CI sample against their unit tests (two rows on lines of the earlier fol_acq left the table with their lines), and the equivalence proofs of its survivors (see `dv/mutants/mutants.tsv`) |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line, branch and toggle figures per unit for both builds and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
-On the last full run of `.ci/run` on a clean clone with an empty HOME (23
-minutes on 8 cores, which were also running a unit layout), lint, elab and
-`make ram-report` passed for both builds, `make formal` passed 17 of 17
-tasks, `make test` passed all 195 tests in 770 s, `make synth-lean` passed
-with 177,521 cells, and `make mutants` killed 21 of the 30 mutants of the CI
-sample, with 8 proved equivalent and 1 waived. `make coverage` then failed on
-one lean-build port bit (`apb_prdata[29]`) that it had not listed. That bit
-was added to the list of known misses, and `make coverage` passed on the
-data of the same run.
+On the last full run of `.ci/run` on a clean clone with an empty HOME (88
+minutes on 8 cores that were also running two unit layouts and other jobs,
+at a load of 12 to 48), lint and elab passed for both builds, `make
+ram-report` passed, `make formal` passed 18 of 18 tasks, `make test` passed
+242 tests with 9 strict expected failures in 4,206 s, `make synth-lean`
+passed with 180,658 cells, `make mutants` killed 20 of the 28 mutants of the
+CI sample with 7 proved equivalent and 1 waived, and `make coverage` passed.
 
 These targets run outside CI:
 
@@ -114,9 +112,10 @@ These targets run outside CI:
 |---|---|---|
 | `make load` | 128 channels of back-to-back 1,024-bit bursts at the real sample rate, six iterations each, bit-exact against the model | 28 minutes on a busy machine (8 minutes of model, 18 of simulation) |
 | `make load-mixed` | the mixed-length case of review finding R14, in two cases | about 10 minutes a case on a busy machine |
-| `make mutants-all` | the whole mutant campaign (the CI sample and 159 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
+| `make mutants-all` | the whole mutant campaign (the CI sample and 158 drawn rows), unit tests first and a stated set of top-level tests for the survivors, with the kill rate per unit | several hours on 3 cores |
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
+| `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
 | `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers |
 | `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | about 40 minutes on a busy machine |
@@ -169,21 +168,21 @@ cover points in `dv/sva/*_cov.sv`.
 | Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,752 (33,499, 20,773, 24,234 and 32,246), each unit with positive setup slack at the slow corner (worst +517.7 ps, fol_acq), against 111,760 on the earlier rules in the same runs (`doc/synthesis.rst`) | `make synth-unit` |
 | Standard-cell area | reported | 263,039 cells and 32,848.8 µm² in the default build, 237,760 cells and 29,751.4 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the same RTL. The five reviewed units went from 18,799.3 to 17,325.5 µm² of cells and from 5,858.4 to 4,958.9 µm² of macros (`doc/synthesis.rst`) | `make synth`, `make synth-unit` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 177,521 generic cells, passes | `make synth-lean` |
-| Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 0 DRC violations, 3,759 cells on a 102.8 µm square die. fol_siso, fol_ilv, fol_jobq, fol_spill and fol_regs are not laid out yet (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
+| Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing, and fol_regs has no finished layout. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | more than 1.7 dB in the default build (BER 1.9e-3 at 5.70 dB) and more than 1.6 dB in the lean build (BER 1.7e-3 at 5.65 dB), the sweep stopped there, missed. Measured on the earlier acquisition rules and not run on the two-stage acquisition | `make link-sync` |
+| Same, K = 64, on the two-stage acquisition | at most 0.5 dB | more than 1.75 dB in the default build (BER 5.5e-4 at 9.05 dB against 7.30 dB with ideal synchronization, 14 of 4,608 bursts missed and 6 of 4,594 detected bursts slipped there), the sweep stopped for time, missed. The lean build and the missed-burst check at ideal synchronization plus 0.5 dB were not run | `make link-sync LINK_ARGS="--k 64"` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | default build 28.4 % (567 at 4.48 dB), lean build 35.3 % (706 at 4.54 dB), missed. Measured on the earlier acquisition rules | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
 | Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit but fol_acq (94.6 % of lines), fol_sync (93.9 %), fol_fade (79.7 % of lines, 90.8 % of branches), fol_mf (88.1 %), the RAM wrappers (58.8 % and 71.4 %, all in shape-choice functions that run only at elaboration and are waived since, not measured again) and the lean build's top level (93.8 % of branches, reached since by the lean test `write_paths_meet`, not measured again). The block reaches 95.1 % of lines and 97.6 % of branches in the default build and 96.1 % and 97.9 % in the lean build, with 16 waivers (27 now) | `make coverage` |
-| Top-level port bits toggling both ways | every bit | 356 of 412 bits in the default build and 352 in the lean build, 29 waived as tied off, the other 27 and 31 listed as known misses, measured before the port and ring tests | `make coverage` |
-| Same, port bits left by the port and ring tests | every bit | 8 bits in each build, which no allowed transfer drives, listed as known misses | coverage data of `test_ports.py`, `test_rings.py` and `test_reprofile.py` |
-| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 36 of 38 hit in the default build, measured before the ring and reprofile tests, which hit the other two | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
+| Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
+| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
 | Mutant campaign, 159 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %), 7 more killed by tests added for them, 10 proved equivalent, 7 listed below as known issues | `make mutants-all` |
-| CI sample of 30 mutants | every survivor explained | 21 killed, 8 proved equivalent, 1 waived | `make mutants` |
+| CI sample of 28 mutants | every survivor explained | 20 killed, 7 proved equivalent, 1 waived | `make mutants` |
 | Correctness properties | proved | 18 of 18 tasks pass: seven proofs by k-induction (unbounded), nine bounded runs from reset and two cover tasks (`doc/verification.rst` lists the bounds and reductions) | `make formal` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
@@ -207,11 +206,19 @@ meet the same budget when joined (`doc/layout.rst`).
   are shorter than 2,000 bursts for time. The `make link-sync` rows above
   were measured on the earlier rules.
 - 2.4 % of the detected bursts in the default build and 2.7 % in the lean
-  build slip, against a target of at most 1e-4. The preamble leaves a
-  frequency error of about 0.002 cycle per symbol RMS at the operating
-  point, and the carrier loop, fed four symbols late by the matched filter,
-  does not pull it in before the data. A frequency estimate from the pilot
-  groups is the next step.
+  build slip, against a target of at most 1e-4. In a side check on the
+  model most whole-burst slips began as timing slips of the strobe, 100 to
+  400 symbols into the data, because the timing integrator only adds a
+  random walk. A first-order timing loop with a weight on the pilot carrier
+  terms removed the timing slips and most whole-burst slips, but bursts
+  that lose a few bits after a carrier phase excursion kept the slip share
+  near 2 %, so it was not taken into the model. A second schedule, with
+  the carrier loop's frequency path narrowed first, brought the slips on
+  800 paired bursts down to 8.9e-3 in the default build and 5.1e-3 in the
+  lean build, still far above the target, and its review found a pilot
+  weight next to the stability limit and an unstable timing integrator, so
+  it was not taken either (architecture document, section Loops and
+  slips).
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
@@ -257,15 +264,24 @@ meet the same budget when joined (`doc/layout.rst`).
   alarm, minimum guard and Clarke fading tests was changed for the new
   verification: a false alarm now keeps three lead symbols instead of all
   but the last eight, and the fading case uses seed 42, because on seed 41
-  the faded lead of the fd·T = 0.01 burst fails verification. Coverage and
-  mutants of the front-end units were not measured on the new RTL.
+  the faded lead of the fd·T = 0.01 burst fails verification. Coverage of
+  the front-end units was measured on their unit tests and
+  `test_frontend.py`, not on a whole `make test`, and their mutants were not
+  run on the new RTL.
 - The synchronization loss misses its target by far. Its sweep was stopped
   for time with the bit error rate still well above 1e-4, at 1.9e-3 at
   5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
   against 3.98 and 4.04 dB with ideal synchronization. The bit errors fell
   only slowly with Eb/N0 while the missed bursts stayed between 11 % and
   26 %, which points at whole bursts lost to carrier slips on top of the
-  acquisition misses.
+  acquisition misses. Those K = 1,024 figures are from the earlier
+  acquisition rules. On the two-stage acquisition only the default build at
+  K = 64 was run, and its sweep was stopped at 9.05 dB with a bit error rate
+  of 5.5e-4, more than 1.75 dB above ideal synchronization. There every
+  detected burst that failed decoded with ideal synchronization (6 of 4,594
+  detected bursts), so the slips of the loops are the main cause, beside
+  14 missed bursts. `make link-sync` at K = 1,024 and
+  the lean build were not run on the two-stage acquisition.
 - In Clarke fading at fd·T 0.001 the default build is not clearly better
   than the lean build. With its recommended setting it lost 74 of 400
   bursts against 76, a difference of 0.005 where 0.055 counts as clear
@@ -280,20 +296,19 @@ meet the same budget when joined (`doc/layout.rst`).
   acquisition and not again on it. The reduced load case in `make test`
   passes on the present RTL.
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
-  reasons: the front-end units fol_acq, fol_sync, fol_fade and fol_mf are
-  below 95 % of lines (no tests or waivers were added while their redesign
-  was under way). Eight port bits in each build never toggle, because no
-  transfer of the interface section drives them (`m_axi_araddr[0]`, `[1]`
-  and `[3]`, `m_axi_arlen[1]` and `[7]`, `m_axi_awlen[5]` and `[7]`,
-  `m_axi_wstrb[0]`). They are listed, not waived. The other port bits and
-  cover points that were listed are hit by `test_ports.py`, `test_rings.py`
-  and `test_reprofile.py`, the RAM wrappers' shape-choice functions are
-  waived because they run only at elaboration, and the lean top-level branch
-  is hit by `write_paths_meet`. This was checked on the coverage data of
-  those tests alone, not by `make coverage` over a whole `make test`. Toggle
-  counts include the random values before reset, so some bits that the ports
-  never drive count as toggled, and several cover points read internal
-  signals of fol_spill, fol_spill_wr and fol_jobq.
+  reasons, are only port bits. Seven port bits in each build never toggle,
+  because no transfer of the interface section drives them
+  (`m_axi_araddr[0]`, `[1]` and `[3]`, `m_axi_arlen[7]`, `m_axi_awlen[5]`
+  and `[7]`, `m_axi_wstrb[0]`). They are listed, not waived. Verilator
+  5.052 places the counter of a branch after its last statement, so a branch
+  that ends in `return` is never counted however often it runs. The
+  functions of fol_acq, fol_sync, fol_fade and fol_mf therefore assign a
+  result and return once. fol_fade's `acc_add` and fol_mf's `err_round`
+  keep their returns (two mutant rows sit on `acc_add`), so one line and one
+  branch of each stay uncounted, and their units pass without them.  Toggle counts include the
+  random values before reset, so some bits that the ports never drive count
+  as toggled, and several cover points read internal signals of fol_spill,
+  fol_spill_wr and fol_jobq.
 - Mutants: 7 survivors of the campaign are not closed. M48, M129, M140 and
   M141 are probably equivalent but not proved. M53 and M174 only move a cycle
   that the specification does not state, and M128 changes the cycles of no
@@ -318,16 +333,24 @@ meet the same budget when joined (`doc/layout.rst`).
   runs at a 7-bit width took over 2 minutes for step 6, and an induction with
   lemmas on the metric differences of the inner warm-up and backward passes
   gave no answer within 5 minutes at 7 or 10 bits. The range over a whole
-  recursion is therefore not proved. `siso_ext` still takes the metrics as
+  recursion is therefore not proved. A hand search found that with a
+  priori values at ±31 the generator pair 20 and 20 (octal) drives an outer
+  metric into saturation (sums up to 573 against a top of 511), which the
+  RTL and the model both saturate. `siso_ext` still takes the metrics as
   free inputs.
-- Layout: only fol_out is laid out and passes. fol_siso and fol_ilv were
-  pipelined for the port budget (11.84 cycles per bit at K = 80 against
-  11.81 before), and their floorplans show −2.7 ps and +92.3 ps with ideal
-  clocks, but no unit of the five that the release needs has finished. Every
-  unit now takes only its own configuration fields and every layout uses
-  the same 40 % core, but no unit has been laid out since that change. The
-  top level is not assembled from the unit layouts, and `make pnr-gate`
-  judges one-bit outputs only.
+- Layout: fol_out, fol_ilv and fol_jobq are laid out and pass. fol_siso missed the
+  port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
+  once its clock tree of about 350 ps was built. Both came from the loader's
+  free test, which is now computed a cycle ahead into a register, so both
+  read enables are one gate behind registers. A layout of that RTL had a
+  worst setup slack of +145.5 ps after global routing and was stopped in
+  detailed routing when the machine ran out of memory. fol_spill and
+  fol_regs have no finished layout, and the front-end units
+  (fol_ingress, fol_acq, fol_sync, fol_fade and fol_mf) are not laid out.
+  fol_out was laid out with the earlier configuration port on a 4 % core
+  and not again since. The port budget counts each unit's own clock tree
+  against its register-to-output paths. The top level is not assembled
+  from the unit layouts, and `make pnr-gate` judges one-bit outputs only.
 - The memory organization was reviewed after its RTL (rows M1 to M6). Read
   data of a RAM wrapper is now valid only in the cycle after the read, and
   every wrapper and macro model scrambles it in other cycles in simulation
