@@ -110,10 +110,13 @@ pnr-gate:
 # Every simulation of the suite writes its coverage counts here
 COVERAGE_DATA := $(BUILD)/coverage/data
 
+# Send the tests to the workers one at a time. By default pytest-xdist gives
+# each worker a first batch of a quarter of its share in collection order, so
+# one worker got all of the longest tests, which dv/conftest.py puts first.
 test:
 	rm -rf $(COVERAGE_DATA)
 	FOL_COVERAGE_DIR=$(abspath $(COVERAGE_DATA)) \
-	  $(PYTHON) -m pytest -n $(JOBS) --dist load -q -rA --durations=25 dv
+	  $(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 -q -rA --durations=25 dv
 
 # Merge the counts of the last make test and check them against their targets
 coverage:
