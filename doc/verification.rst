@@ -6,9 +6,15 @@ and the top level by ``dv/tests/top/``. Expected values come from the Python
 model in ``dv/model/``. Verilator starts every register from a random value
 (``--x-initial unique``, ``+verilator+rand+reset+2``), so a test sees the
 design leave reset exactly as it would from an unknown power-up state.
-``make test`` runs the whole suite. Set ``FOL_BUILD_DIR`` to keep your own
-builds apart when you share a tree. ``dv/tests/ram/`` runs the RAM wrappers in
-their ASAP7 macro mapping, which the synthesis document describes.
+``make test`` runs the whole suite on ``JOBS`` pytest workers, one for each
+core by default. The longest tests, listed in ``dv/conftest.py``, start
+first, and each worker takes one test at a time (``--maxschedchunk 1``), so
+that a run does not end on a long test. Each testbench is built once per
+run, and with ccache installed the builds share the compiled Verilator
+runtime. Set ``FOL_BUILD_DIR`` to keep your own builds apart when you share a
+tree.
+``dv/tests/ram/`` runs the RAM wrappers in their ASAP7 macro mapping, which
+the synthesis document describes.
 
 In simulation every RAM wrapper shows pseudo-random data in each cycle other
 than the one after a read, and so do the macro models in
@@ -189,9 +195,10 @@ burst period of 48.2 ms, so the decoder side keeps up with the full load.
 Coverage
 --------
 
-``make test`` builds every testbench with Verilator line, branch, toggle and
-user coverage (``--coverage-line --coverage-toggle --coverage-user``) in
-``build/cov/`` and each simulation writes its counts to a file of its own in
+``make test`` builds every testbench with Verilator line, branch and user
+coverage (``--coverage-line --coverage-user``) in ``build/cov/``, and the
+top-level harness ``fol_tb_top`` also with toggle coverage of its ports.
+Each simulation writes its counts to a file of its own in
 ``build/coverage/data/``. ``make coverage`` then merges them with
 ``verilator_coverage`` and reports the figures of the last ``make test``. It
 does not run the tests itself, so run ``make test`` first. Test runs that
@@ -219,13 +226,87 @@ The counts come from Verilator, so the terms are Verilator's:
    * - Branches
      - both arms of every ``if`` and of every ``?:`` operator (``v_branch``)
    * - Toggles
-     - every bit of every signal up to 256 bits wide, 0 to 1 and 1 to 0
-       counted apart (``v_toggle``)
+     - every bit of every port of ``fol_tb_top``, 0 to 1 and 1 to 0 counted
+       apart (``v_toggle``)
    * - Cover points
      - every ``cover property`` of the bind files ``dv/sva/*_cov.sv``
 
 Code in a generate branch that a build does not elaborate has no points in
 that build, so a parameter the build does not use needs no waiver.
+
+Only the ports of ``fol_tb_top`` carry toggle points, because the port bits
+are the only toggle target. Verilator places the toggle points of a signal on
+the line that declares it, so the runner (``dv/common/runner.py``) writes a
+control file, ``toggle_ports.vlt`` in the build folder, that turns coverage
+off on the declaration lines of the RTL and the bind files and leaves the
+harness alone. The unit testbenches are built without toggle coverage. No
+target reads the toggle points of the block's own signals, about 38,000 bits
+in the default build, and counting them slowed every top-level simulation.
+
+The table gives the CPU time of single tests, run at the same time on the
+present revision and on the revision before it, which counted toggles on
+every signal and sampled a waiting bus request in every cycle. Each side had
+a build folder of its own on a machine shared with other jobs. The top-level
+tests ran on builds already in place. The other three include their build,
+which on the present revision took the Verilator runtime from ccache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Test
+     - Before
+     - Present
+     - Ratio
+   * - ``test_top`` case ``one_channel``
+     - 250.6 s
+     - 105.7 s
+     - 2.37
+   * - ``test_top_lean`` case ``one_channel``
+     - 243.7 s
+     - 108.5 s
+     - 2.25
+   * - ``test_top`` case ``ring_wrap``
+     - 394.0 s
+     - 159.3 s
+     - 2.47
+   * - ``test_rings`` case ``reset_job_pending``
+     - 432.1 s
+     - 129.0 s
+     - 3.35
+   * - ``test_spill``
+     - 157.8 s
+     - 108.1 s
+     - 1.46
+   * - ``test_acq``
+     - 67.8 s
+     - 39.9 s
+     - 1.70
+   * - ``test_top_macros`` case ``long_burst-full``, no coverage
+     - 153.7 s
+     - 116.6 s
+     - 1.32
+
+The control file leaves the line, branch and cover points in place. Five
+tests were run with toggle coverage on every signal and on the harness ports
+only: ``test_frontend`` case ``one_channel_clean`` in both builds,
+``test_regs_top``, and the unit tests of fol_fade and fol_sync. Both gave the
+same points in every data file, with 824 port toggle points in each build,
+and the same counts, except on 23 to 31 line and branch points of
+fol_siso_acs, fol_siso_dp, its assertions and fol_spill in each top-level
+test. Those points handle the pseudo-random data that the RAM wrappers show
+between reads, which the two builds most likely draw from ``$urandom`` in a
+different order. A repeated run of one build gave identical counts, and
+zeroed initial values (``+verilator+rand+reset+0``) left the same
+differences. No point changed between hit and missed. A whole ``make test``
+with the control file gave the front-end unit, block, port bit and cover
+point figures of the README's measured results, which came from a run with
+toggle coverage on every signal.
+
+``make coverage`` was also run on damaged copies of that data. It failed on a
+port bit without a 0 to 1 toggle, on a data folder without files, on an empty
+data file, on a missing lean data folder, and on data without toggle points,
+without cover points or without the points of one RTL file.
 
 Targets
 ~~~~~~~
@@ -358,14 +439,9 @@ exclusive access and the block makes none.
 Results
 ~~~~~~~
 
-The figures below are those of ``make coverage`` over the data of one pass
-of every unit and top-level testbench at commit 8813d6a plus the new burst
-format test. The pass was not one ``make test``. The machine was shared and
-heavily loaded, so the suite was stopped and restarted three times and the
-data of the runs that had finished was kept. The load test and the model
-tests were not part of it, and ``--output-split-cfuncs`` was added to the
-coverage builds after these runs. Percentages are of line and branch points
-after waivers.
+The figures below are those of ``make coverage`` after one whole ``make
+test`` with ``JOBS=3`` on the present RTL. Percentages are of line and branch
+points after waivers, and every unit meets the target in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -382,44 +458,44 @@ after waivers.
      - 100.0 %
      - 100.0 %
    * - acq
-     - 94.6 %, missed
      - 100.0 %
-     - 94.6 %, missed
+     - 100.0 %
+     - 100.0 %
      - 100.0 %
    * - sync
-     - 92.2 %, missed
      - 100.0 %
-     - 92.2 %, missed
+     - 100.0 %
+     - 100.0 %
      - 100.0 %
    * - fade
-     - 79.7 %, missed
-     - 90.8 %, missed
-     - not built
-     - not built
+     - 98.6 %
+     - 98.4 %
+     - 100.0 %
+     - no points
    * - mf
-     - 88.1 %, missed
-     - 96.4 %
-     - 88.1 %, missed
-     - 96.4 %
+     - 98.5 %
+     - 99.1 %
+     - 98.5 %
+     - 99.1 %
    * - spill
      - 100.0 %
-     - 98.0 %
+     - 98.5 %
      - 100.0 %
-     - 98.0 %
+     - 98.5 %
    * - jobq
      - 100.0 %
      - 98.6 %
      - 100.0 %
      - 98.6 %
    * - siso
-     - 98.5 %
-     - 99.5 %
-     - 98.5 %
+     - 98.6 %
      - 98.9 %
+     - 98.6 %
+     - 98.4 %
    * - ilv
-     - 98.4 %
+     - 98.5 %
      - 100.0 %
-     - 98.4 %
+     - 98.5 %
      - 100.0 %
    * - out
      - 100.0 %
@@ -435,48 +511,32 @@ after waivers.
      - 100.0 %
      - 100.0 %
      - 100.0 %
-     - 93.8 %, missed
+     - 100.0 %
    * - ram
      - 100.0 %
      - 100.0 %
      - 100.0 %
      - 100.0 %
    * - whole block
-     - 95.6 %
-     - 98.3 %
-     - 96.6 %
-     - 98.6 %
+     - 99.2 %
+     - 99.1 %
+     - 99.1 %
+     - 99.0 %
 
-The front-end units fol_acq, fol_sync, fol_fade and fol_mf miss the target
-and have no waivers or new tests yet. The lean build misses the branch where
-spill and result writes ask for the write address channel in the same cycle
-(``fol_axi_wr_arb.sv``), which only default-build tests reach. Since that
-run, the lean-build test ``write_paths_meet`` in ``dv/tests/top`` reaches it.
-Three channels start half a burst apart, and the memory holds AWREADY low
-for 4,000 cycles out of every 4,300, so that the result writes of one channel
-wait together with the spill writes of the next. Its own coverage data hits
-the branch 1,071 times. Of the 412 bits
-of the harness ports, 356 toggle both ways in the default build and 29 are
-waived as tied off. The other 27 (high and low address bits, some write
-strobes and length bits, ``apb_paddr[0]``, two ``apb_pprot`` bits and three
-unused sample bits) need tests. Every cover point is hit in the default build
-except ``c_reprofile_at_burst_end`` and ``c_ring_full``. The waiver file
-held 16 waivers (5 lines, 11 port signals) at that run.
-
-Since that run the shape-choice functions of the RAM wrappers
-(``best_shape`` and ``exact_fit`` in fol_ram_sp, ``tail_lines`` and
-``best_choice`` in fol_ram_1r1w) are waived as unreachable, because they are
-constant functions that run only at elaboration, in the macro mapping that
-``dv/tests/ram`` builds. That adds 7 line and 4 branch waivers, 27 in all. In
-the data of ``dv/tests/ram`` alone every other line and branch point of the
-wrappers is hit. ``make coverage`` over a whole ``make test`` was not run
-again.
+The 34 waivers of the waiver file are all in use. Of the 412 bits of the
+harness ports, 376 toggle both ways in each build and 29 are waived as tied
+off. The other 7 in each build are listed as known misses below. All 38
+cover points are hit in the default build, and all but ``c_segment_max`` in
+the lean build.
 
 Tests for the listed misses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The port bits and the two cover points above that needed stimulus have tests
-of their own in ``dv/tests/top/``. Each runs and passes in both builds.
+An earlier pass of the suite left 27 port bits without a toggle both ways
+and missed ``c_reprofile_at_burst_end`` and ``c_ring_full``. Those that
+needed stimulus have tests of their own in ``dv/tests/top/``. Each runs and
+passes in both builds, except ``write_paths_meet``, which runs in the lean
+build only.
 
 .. list-table::
    :header-rows: 1
@@ -544,6 +604,14 @@ of their own in ``dv/tests/top/``. Each runs and passes in both builds.
        measured commit latency and ``o_irq``. Every commit must be
        accepted, every burst must decode with the copy it captured, and the
        holder counts must fall to 0.
+   * - ``test_top.py``
+       ``write_paths_meet``
+     - Three channels of the lean build start half a burst apart, and the
+       memory holds AWREADY low for 4,000 cycles out of every 4,300, so that
+       the result writes of one channel wait together with the spill writes
+       of the next. It reaches the branch of ``fol_axi_wr_arb.sv`` where both
+       ask for the write address channel in the same cycle, which only
+       default-build tests reached before.
 
 These tests were run with ``FOL_COVERAGE_DIR`` set, in both builds, and
 the toggle and user points of their own data files were read with the
@@ -554,13 +622,12 @@ whole suite and was not run with them. In those files every bit of
 and ``c_ring_full`` and ``c_reprofile_at_burst_end`` are hit in the default
 build (the latter once, by the commit whose flip falls on the release).
 ``c_reset_job_pending``, which the spill unit tests hit before, is now hit at
-the top level as well. Eight bits in each build do not toggle, because
+the top level as well. Seven bits in each build do not toggle, because
 no transfer that the interface section allows drives them. They stay in
 ``dv/coverage/known_misses.tsv`` with that reason:
 
 * ``m_axi_araddr[0]``, ``[1]`` and ``[3]``, because every fetch burst starts
   on a 32-byte ring unit;
-* ``m_axi_arlen[1]``, because every fetch burst is 4, 8, 12 or 16 beats;
 * ``m_axi_arlen[7]``, ``m_axi_awlen[5]`` and ``m_axi_awlen[7]``, because no
   burst is longer than 16 beats;
 * ``m_axi_wstrb[0]``, because every write beat enables byte lane 0.
