@@ -43,6 +43,110 @@ unit code.
    * - ``test_load_ci_macros`` (``dv/tests/load``)
      - the ``ci`` load case, and ``ci_lean`` on the lean build
 
+Run time
+--------
+
+CI must finish within 120 minutes on a machine that may have only two cores,
+so the run time that counts is the CPU time of each target. The figures
+below are user and system time, builds, simulations and solvers included,
+measured on the shared 8-core machine at a load of 11 to 34.
+
+Before the workers took one test at a time, pytest-xdist gave each worker a
+first batch of a quarter of its share in collection order, so one worker got
+all of the longest tests. Two runs of ``make test JOBS=3`` on 242 tests of an
+earlier revision, both with toggle coverage on the harness ports only, from
+empty build folders, compare the two ways of scheduling.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 14 14 16
+
+   * - ``make test JOBS=3`` run
+     - Load on 8 cores
+     - Wall time
+     - CPU time
+     - Result
+   * - Workers given batches of tests
+     - 18 to 45
+     - 9,883 s
+     - 4,734 s
+     - passed
+   * - Tests sent one at a time
+     - 7 to 43
+     - 1,817 s
+     - 3,809 s
+     - passed
+
+The wall times cannot be compared with each other, because the load
+differed. In the second run the test times add up to 5,427 s, so the three
+workers stood idle for 24 s of worker time in all. Replayed through the
+scheduling rule of pytest-xdist, which gives the first run's makespan within
+7 s, the same test times take 3,725 s on three workers and 3,983 s on two
+with batches, against 1,812 s and 2,715 s one test at a time.
+
+To compare with the revision that counted toggles on every signal and
+sampled a waiting bus request in every cycle, the same 20 tests were run at
+the same time on both revisions, two pytest workers each, from empty build
+folders and with coverage counted as in ``make test``. They are ten
+top-level cases of both builds, ``test_regs_top``, the unit tests of
+fol_jobq, fol_out, fol_ilv, fol_fade, fol_sync and the FIFO, and three model
+tests. Both sides passed 19 and had the strict expected failure of
+``test_acquisition`` case ``preamble_like_noise``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Revision
+     - Wall time
+     - CPU time
+   * - Toggles on every signal, batches, no ccache
+     - 1,037 s
+     - 1,187 s
+   * - Present
+     - 758 s
+     - 576 s
+
+The sample holds more top-level cases than the suite, where the saving is
+largest, so the ratio of 2.06 is not applied to the whole suite.
+
+The CPU time of each CI target on the present revision gives the estimate
+below for ``.ci/run`` on a machine with two free cores (``JOBS=2``). The
+parallel targets are assumed to keep both cores busy. ``make formal`` is
+counted at its longest task (271 s), which is longer than half its CPU time.
+``.ci/run`` was not run on two cores, so the total is an estimate only.
+CPU time measured under load can be higher than on an idle machine, and a
+slower CI machine takes longer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 18
+
+   * - Step of ``.ci/run``
+     - CPU time
+     - Estimate on 2 cores
+   * - Python environment, measured, and Debian packages where missing
+     - 24 s
+     - about 2 min
+   * - ``make lint``, ``make elab`` and ``make ram-report``
+     - 46 s
+     - 1 min
+   * - ``make formal``
+     - 452 s
+     - 5 min
+   * - ``make test`` beside ``make synth-lean``
+     - 3,692 s and 242 s
+     - 33 min
+   * - ``make mutants``
+     - 4,053 s
+     - 34 min
+   * - ``make coverage``
+     - 4 s
+     - under 1 min
+   * - Whole ``.ci/run``
+     - 8,513 s
+     - about 75 to 80 min
+
 Load test
 ---------
 
@@ -440,8 +544,10 @@ Results
 ~~~~~~~
 
 The figures below are those of ``make coverage`` after one whole ``make
-test`` with ``JOBS=3`` on the present RTL. Percentages are of line and branch
-points after waivers, and every unit meets the target in both builds.
+test`` with ``JOBS=4`` on the present revision. A run with ``JOBS=3`` on the
+same RTL, before ``test_cordic`` and ``test_regmap`` were added, gave the
+same figures. Percentages are of line and branch points after waivers, and
+every unit meets the target in both builds.
 
 .. list-table::
    :header-rows: 1

@@ -112,24 +112,28 @@ and one comment in `dv/mutants/equiv/equiv.py`.
 
 Since that run, toggle coverage is counted on the top-level ports only, the
 bus monitors of the top-level testbench check a waiting request only when it
-changes, and the pytest workers take the tests one at a time. `make test
-JOBS=3` and `make coverage` were run on their own on the present RTL, without
-earlier builds or a filled ccache, on a machine shared with other jobs. CPU
-time is user and system time of `make test`, simulations and builds included.
+changes, the pytest workers take the tests one at a time with the longest
+first, and the testbench builds share the Verilator runtime through ccache.
+On the present revision the targets below were run from an empty build
+folder and ccache on the 8-core machine while other jobs held it at a load
+of 11 to 34. Each ran on its own, except the last two rows, which ran
+together. CPU time is user and system time of the target, with its builds,
+simulations and solvers.
 
-| `make test JOBS=3` run | Load on 8 cores | Result | Wall time | CPU time |
-|---|---|---|---|---|
-| Workers given batches of tests | 18 to 45 | 242 passed, 9 strict expected failures, `make coverage` passed | 9,883 s | 4,734 s |
-| Tests sent one at a time | 7 to 43, above 20 only in the first 12 minutes | 242 passed, 9 strict expected failures, `make coverage` passed | 1,817 s | 3,809 s |
+| Target | Result | Wall time | CPU time |
+|---|---|---|---|
+| `make test JOBS=4` | 243 passed, 9 strict expected failures, none skipped | 2,825 s | 3,692 s |
+| `make coverage` | passed, with the coverage figures of the measured results below | 5 s | 4 s |
+| `make mutants JOBS=4` | all 262 rows closed (229 killed, 31 proved equivalent, 2 waived) | 1,282 s | 4,053 s |
+| `make formal JOBS=4` | 18 of 18 tasks passed | 346 s | 452 s |
+| `make lint`, `make elab`, `make ram-report` | passed | 69 s | 46 s |
+| `make synth-lean` | passed, 180,658 cells | 239 s | 242 s |
 
-The wall times cannot be compared with each other, because the load
-differed. In the second run the test times add up to 5,427 s, so the three
-workers stood idle for 24 s of worker time in all. Replayed through the
-scheduling rule of pytest-xdist, which gives the first run's makespan within
-7 s, the same test times take 3,725 s on three workers and 3,983 s on two
-with batches, against 1,812 s and 2,715 s one test at a time. The
-verification document (section Coverage) compares the CPU time of single
-tests with the revision that counted toggles on every signal.
+The four workers of `make test` got 1.3 cores on average, so its wall time
+shows the load more than the suite. The same 20 tests, run at the same time
+on two workers each on this revision and on the revision before these
+changes, took 576 s and 1,187 s of CPU time (verification document, section
+Run time).
 
 These targets run outside CI:
 
@@ -205,7 +209,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
-| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
+| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in the default build, where the check is made. The lean build hits 37, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
 | Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent (8 of them only for constant RAM reads, see the known issues), 2 waived (M25, M129), 0 not closed, 802 s on 8 workers inside `.ci/run` | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
@@ -415,6 +419,11 @@ meet the same budget when joined (`doc/layout.rst`).
 - With mixed burst lengths at worst-case alignment, a channel that sends
   short bursts can lose bursts while its pending slot waits. They are counted
   in `CNT_PEND_DROP` (1 in `make load-mixed`).
-- `make test` takes about 3,800 s of CPU time, so on a machine with two
-  cores it alone takes about half an hour, the time aimed at for all of CI.
-  The whole `.ci/run` was not timed again after the changes above.
+- `make test` took 3,692 s of CPU time and 2,825 s of wall time on 4
+  workers, on the 8-core machine at a load of 16 to 34, and `make mutants`
+  took 4,053 s of CPU time. From the CPU times of its targets, the whole
+  `.ci/run` on a machine with two free cores is estimated at about 75 to 80
+  minutes, inside the 120 minutes that CI allows but far above the half
+  hour aimed at. This is an estimate, because `.ci/run` was not run on two
+  cores and the whole `.ci/run` was not timed again after the changes above
+  (verification document, section Run time).
