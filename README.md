@@ -78,8 +78,10 @@ The lean build sets `FADE_EN = 0` and `MAXSTAR_EN = 0`.
 
 You need Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, GNU make and Python 3.11.
-The CI entry point `.ci/run` creates a Python environment in `build/venv`
-from `dv/requirements.txt` and then runs the test command:
+Install ccache too if you can, so that the Verilator builds of `make test`
+and `make mutants` share the compiled Verilator runtime. The CI entry point
+`.ci/run` installs ccache, creates a Python environment in `build/venv` from
+`dv/requirements.txt` and then runs the test command:
 
 ```
 make ci PYTHON=build/venv/bin/python
@@ -93,10 +95,10 @@ make ci PYTHON=build/venv/bin/python
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make ram-report` | lists every RAM wrapper by unit with its macro mapping, and fails above 160,000 logical bits |
 | `make formal` | the SymbiYosys proofs of the three correctness properties by k-induction, with bounded runs from reset, and the inner half of the state-metric range at 7 bits as an induction split into one task per lemma. It fails on any task that does not pass, an undecided one or a timeout included, and leaves out the tasks tagged `long` (see `make formal-full`) |
-| `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores, with line, branch, toggle and user coverage counted |
+| `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores (`JOBS` sets the number of workers) with the longest tests first, counting line, branch and user coverage and the toggles of the top-level ports |
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
 | `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
-| `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line, branch and toggle figures per unit for both builds and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
+| `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line and branch figures per unit for both builds, the top-level port bits that toggle and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
 On the last full run of `.ci/run` on a clean clone with an empty HOME (85
 minutes on 8 cores that were also running a unit layout and other jobs, at
@@ -114,6 +116,31 @@ top-level testbench, its runner and the register-map check changed too
 (`doc/verification.rst`, Top-level testbench), and after that every
 top-level test and the `ci` load case were run again on their own, not in a
 whole `.ci/run`.
+
+Since that run, toggle coverage is counted on the top-level ports only, the
+bus monitors of the top-level testbench check a waiting request only when it
+changes, the pytest workers take the tests one at a time with the longest
+first, and the testbench builds share the Verilator runtime through ccache.
+On the present revision the targets below were run from an empty build
+folder and ccache on the 8-core machine while other jobs held it at a load
+of 11 to 34. Each ran on its own, except the last two rows, which ran
+together. CPU time is user and system time of the target, with its builds,
+simulations and solvers.
+
+| Target | Result | Wall time | CPU time |
+|---|---|---|---|
+| `make test JOBS=4` | 243 passed, 9 strict expected failures, none skipped | 2,825 s | 3,692 s |
+| `make coverage` | passed, with the coverage figures of the measured results below | 5 s | 4 s |
+| `make mutants JOBS=4` | all 262 rows closed (229 killed, 31 proved equivalent, 2 waived) | 1,282 s | 4,053 s |
+| `make formal JOBS=4` | 18 of 18 tasks passed | 346 s | 452 s |
+| `make lint`, `make elab`, `make ram-report` | passed | 69 s | 46 s |
+| `make synth-lean` | passed, 180,658 cells | 239 s | 242 s |
+
+The four workers of `make test` got 1.3 cores on average, so its wall time
+shows the load more than the suite. The same 20 tests, run at the same time
+on two workers each on this revision and on the revision before these
+changes, took 576 s and 1,187 s of CPU time (verification document, section
+Run time).
 
 These targets run outside CI:
 
@@ -193,7 +220,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
-| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in both builds | `make coverage` |
+| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in the default build, where the check is made. The lean build hits 37, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
 | Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 1,694 s on 3 workers of a busy machine | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
@@ -469,9 +496,11 @@ acquisition known issue below.
 - With mixed burst lengths at worst-case alignment, a channel that sends
   short bursts can lose bursts while its pending slot waits. They are counted
   in `CNT_PEND_DROP` (1 in each case of `make load-mixed`).
-- `make test` took about 13 minutes on 8 cores (770 s for 195 tests, with
-  coverage counted), against the ten minutes aimed at. The whole `.ci/run`
-  took 23 minutes. The six macro-mapped runs added since (two top-level
-  builds and two load-test benches) took 858 s of test time together, about
-  7 minutes on two pytest workers, on a machine shared with other jobs. The
-  whole `make test` and `.ci/run` were not timed again.
+- `make test` took 3,692 s of CPU time and 2,825 s of wall time on 4
+  workers, on the 8-core machine at a load of 16 to 34, and `make mutants`
+  took 4,053 s of CPU time. From the CPU times of its targets, the whole
+  `.ci/run` on a machine with two free cores is estimated at about 75 to 80
+  minutes, inside the 120 minutes that CI allows but far above the half
+  hour aimed at. This is an estimate, because `.ci/run` was not run on two
+  cores and the whole `.ci/run` was not timed again after the changes above
+  (verification document, section Run time).
