@@ -208,7 +208,8 @@ phase, both edges of the frequency range, every hypothesis, 300 bursts at
      - all
      - 0.31 (lags 36 to 41 and 55)
 
-The default preamble (``PREAMBLE`` = 0x86ABBC11) was chosen among 900
+The default preamble (the symbols 0x86ABBC11 of the model, bit i for symbol
+i, whose waveform you load into ``ACQ_REF``) was chosen among 900
 random words for the lowest ratio of the largest value at lags over 12 to
 the main peak, with silence ahead of the preamble, at timings of 0 and half a
 sample and at offsets of 0 and ±0.02 cycle per symbol. Its ratio is 0.067,

@@ -103,7 +103,7 @@ first preamble symbol the transmitter's p is +1.
      - Content
    * - Preamble
      - 32 symbols
-     - ``PREAMBLE`` pattern
+     - preamble pattern, seen by the receiver only through ``ACQ_REF``
    * - Lead group
      - ``LEAD_LEN`` symbols (profile, 24 to 32)
      - lead pattern (profile)

@@ -80,8 +80,8 @@ Every burst carries the complement of its CRC, so no job stops early and every
 job runs to the iteration limit of 6. The block keeps its register reset
 values, the profile and the detection settings included, except for the
 memory layout (``RING_SIZE`` 2, and ``COMP_LOG2`` large enough for every
-result) and the front-end tables (preamble, acquisition reference and
-matched-filter taps), which are those of the model's configuration.
+result) and the front-end tables (acquisition reference and matched-filter
+taps), which are those of the model's configuration.
 
 ``dv/load/check.py`` passes a run when all of these hold:
 
@@ -492,9 +492,10 @@ of their own in ``dv/tests/top/``. Each runs and passes in both builds.
    * - ``test_ports.py``
        ``apb_port_bits``
      - Reads and writes at every byte address of a word, with every
-       ``PPROT`` value, every ``PSTRB`` value on an RW register and six
-       unmapped words, which must answer ``PSLVERR``, read 0 and change
-       nothing. ``PREAMBLE`` reads back every data bit both ways.
+       ``PPROT`` value, every ``PSTRB`` value on an RW register and seven
+       unmapped words (the reserved 0x040 among them), which must answer
+       ``PSLVERR``, read 0 and change nothing. ``ACQ_REF[0]`` reads back
+       every data bit both ways.
    * - ``test_ports.py``
        ``axi_layouts_and_strobes``
      - A random layout of the four areas within their alignments (seed

@@ -188,7 +188,6 @@ module fol_regs
         WA_W'(REG_INT_STATUS / 4): prdata_nxt[NUM_INT-1:0] = int_status_r;
         WA_W'(REG_INT_ENABLE / 4): prdata_nxt[NUM_INT-1:0] = rw_r.int_enable;
         WA_W'(REG_OUT_ERR_IDX / 4): prdata_nxt[COMP_IDX_W-1:0] = out_err_idx_r;
-        WA_W'(REG_PREAMBLE / 4): prdata_nxt = rw_r.preamble;
         WA_W'(REG_ACQ_THR / 4): prdata_nxt[15:0] = rw_r.acq_thr;
         WA_W'(REG_NOISE_SHIFT / 4): prdata_nxt[3:0] = rw_r.noise_shift;
         WA_W'(REG_LOOP_GAIN / 4): begin
@@ -293,7 +292,6 @@ module fol_regs
           WA_W'(REG_COMMIT / 4): commit_req = 1'b1;
           WA_W'(REG_INT_STATUS / 4): int_clr = written[NUM_INT-1:0];
           WA_W'(REG_INT_ENABLE / 4): rw_nxt.int_enable = merged[NUM_INT-1:0];
-          WA_W'(REG_PREAMBLE / 4): rw_nxt.preamble = merged;
           WA_W'(REG_ACQ_THR / 4): rw_nxt.acq_thr = merged[15:0];
           WA_W'(REG_NOISE_SHIFT / 4): rw_nxt.noise_shift = merged[3:0];
           WA_W'(REG_LOOP_GAIN / 4): begin
@@ -460,7 +458,6 @@ module fol_regs
     o_cfg.quiesce          = rw_r.quiesce;
     o_cfg.ch_enable        = rw_r.ch_enable;
     o_cfg.ch_profile       = rw_r.ch_profile;
-    o_cfg.preamble         = rw_r.preamble;
     o_cfg.acq_ref          = rw_r.acq_ref;
     o_cfg.acq_thr          = rw_r.acq_thr;
     o_cfg.noise_shift      = rw_r.noise_shift;

@@ -20,7 +20,6 @@ package fol_regs_pkg;
   localparam int REG_OUT_ERR_IDX = 'h01C;
 
   // Front-end settings
-  localparam int REG_PREAMBLE = 'h040;
   localparam int REG_ACQ_THR = 'h044;
   localparam int REG_NOISE_SHIFT = 'h048;
   localparam int REG_LOOP_GAIN = 'h04C;
@@ -140,7 +139,6 @@ package fol_regs_pkg;
     logic                                      enable;
     logic                                      quiesce;
     logic [NUM_INT-1:0]                        int_enable;
-    logic [PREAMBLE_LEN-1:0]                   preamble;
     logic [15:0]                               acq_thr;
     logic [3:0]                                noise_shift;
     logic [3:0]                                carrier_kp;

@@ -19,7 +19,6 @@
 #define FOL_REG_OUT_ERR_IDX 0x01Cu
 
 /* Front-end settings */
-#define FOL_REG_PREAMBLE 0x040u
 #define FOL_REG_ACQ_THR 0x044u
 #define FOL_REG_NOISE_SHIFT 0x048u
 #define FOL_REG_LOOP_GAIN 0x04Cu

@@ -119,10 +119,10 @@ the offset shown plus 4·n, except for the profile copies.
      - 0
      - ``COMP_HEAD`` of the latest job with a result write error, bits 15:0
    * - 0x040
-     - ``PREAMBLE``
-     - RW
-     - 0
-     - ``preamble``, bit i is preamble symbol i
+     - reserved
+     -
+     -
+     - answers with ``PSLVERR``
    * - 0x044
      - ``ACQ_THR``
      - RW

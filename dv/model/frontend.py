@@ -141,7 +141,6 @@ class Config:
     enable: int = 1
     ch_enable: list = field(default_factory=lambda: [1] * NUM_CH)
     ch_profile: list = field(default_factory=lambda: [0] * NUM_CH)
-    preamble: int = tx.DEFAULT_PREAMBLE
     acq_ref: list = field(default_factory=default_acq_ref)
     acq_thr: int = ACQ_THR_RESET
     noise_shift: int = NOISE_SHIFT_RESET
@@ -176,7 +175,7 @@ def reset_config(fade_en=True):
     The loop, fade and LLR settings reset to the defaults above, the
     tables and the other settings to 0.
     """
-    return Config(enable=0, ch_enable=[0] * NUM_CH, preamble=0, acq_ref=[(0, 0)] * 64, acq_thr=ACQ_THR_RESET,
+    return Config(enable=0, ch_enable=[0] * NUM_CH, acq_ref=[(0, 0)] * 64, acq_thr=ACQ_THR_RESET,
                   noise_shift=NOISE_SHIFT_RESET, mf_coef=[0] * 16, fade_en=fade_en)
 
 
@@ -196,7 +195,7 @@ def profile_words(profile):
 def register_writes(cfg):
     """APB writes (address, data) that load the front-end settings and tables of cfg."""
     writes = [
-        (0x040, cfg.preamble), (0x044, cfg.acq_thr), (0x048, cfg.noise_shift),
+        (0x044, cfg.acq_thr), (0x048, cfg.noise_shift),
         (0x04C, cfg.carrier_kp | (cfg.carrier_ki << 4) | (cfg.carrier_kr << 8)
          | (cfg.timing_kp << 16) | (cfg.timing_ki << 20)),
         (0x050, cfg.doppler_rate_max), (0x054, cfg.fade_shift), (0x058, cfg.fade_slope_max),

@@ -144,7 +144,7 @@ def burst_samples(rng, cfg, num_samples, delay, freq, phase, esn0_db, level=512.
     profile = cfg.prof[0][0]
     if lead_pat is not None:
         profile = tx.with_profile(profile, lead_pat=lead_pat)
-    burst = tx.random_burst(rng, profile, preamble=cfg.preamble)
+    burst = tx.random_burst(rng, profile, preamble=tx.DEFAULT_PREAMBLE)
     imp = channel.Impairments(delay=delay, phase=phase, freq=freq, amplitude=amplitude,
                               esn0_db=esn0_db)
     signal, _ = channel.receive(burst, num_samples, imp, rng)

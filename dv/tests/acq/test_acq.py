@@ -116,7 +116,7 @@ async def acq_larger_peak_replaces(dut):
     rng = np.random.default_rng(14)
     delay = 220.0
     signal, _ = fe_unit.burst_samples(rng, cfg, 500, delay, 0.004, 0.2, esn0_db=12.0)
-    decoy_alpha = tx.pattern_signs(cfg.preamble, 32)
+    decoy_alpha = tx.pattern_signs(tx.DEFAULT_PREAMBLE, 32)
     decoy_alpha = decoy_alpha * np.concatenate(([1], decoy_alpha[:-1]))
     decoy = 0.55 * np.exp(1j * 2.0) * fe.gmsk.modulate(decoy_alpha, 64)
     start = int(delay) - 10

@@ -232,7 +232,7 @@ def test_interleaved_channels():
 def test_register_writes_encoding():
     cfg = make_config()
     writes = dict(frontend.register_writes(cfg))
-    assert writes[0x040] == cfg.preamble
+    assert 0x040 not in writes
     first = cfg.acq_ref[0]
     assert writes[0x200] & 0xFF == (first[0] & 0xF) | ((first[1] & 0xF) << 4)
     assert writes[0x180 + 4 * 8] == 2047

@@ -21,7 +21,6 @@ module fol_regs_tb
     output logic                                    cfg_quiesce,
     output logic [                      NUM_CH-1:0] cfg_ch_enable,
     output logic [               NUM_CH*PROF_W-1:0] cfg_ch_profile,
-    output logic [                PREAMBLE_LEN-1:0] cfg_preamble,
     output logic [        ACQ_HIST*2*ACQ_REF_W-1:0] cfg_acq_ref,
     output logic [                            15:0] cfg_acq_thr,
     output logic [                             3:0] cfg_noise_shift,
@@ -111,7 +110,6 @@ module fol_regs_tb
   assign cfg_quiesce = cfg.quiesce;
   assign cfg_ch_enable = cfg.ch_enable;
   assign cfg_ch_profile = cfg.ch_profile;
-  assign cfg_preamble = cfg.preamble;
   assign cfg_acq_ref = cfg.acq_ref;
   assign cfg_acq_thr = cfg.acq_thr;
   assign cfg_noise_shift = cfg.noise_shift;

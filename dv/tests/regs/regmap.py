@@ -17,7 +17,6 @@ ACCESS = {
     "INT_STATUS": ("W1C", 0x1FF),
     "INT_ENABLE": ("RW", 0x1FF),
     "OUT_ERR_IDX": ("RO", 0),
-    "PREAMBLE": ("RW", 0xFFFFFFFF),
     "ACQ_THR": ("RW", 0xFFFF),
     "NOISE_SHIFT": ("RW", 0xF),
     "LOOP_GAIN": ("RW", 0x00FF0FFF),

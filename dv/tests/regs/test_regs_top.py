@@ -161,14 +161,14 @@ async def regs_access_types(dut):
 async def regs_partial_strobe(dut):
     """Bytes without PSTRB keep their value in RW registers and write 0 in W1P ones."""
     apb = await start(dut)
-    offset = regmap.parse_header()["FOL_REG_PREAMBLE"]
+    offset = regmap.parse_header()["FOL_REG_ACQ_REF"]
     await apb.write(offset, 0x11223344)
     await apb.write(offset, 0xAABBCCDD, strb=0b0101)
     got = await apb.read(offset)
-    assert got == 0x11BB33DD, f"PREAMBLE after a partial write: {got:#010x}"
+    assert got == 0x11BB33DD, f"ACQ_REF[0] after a partial write: {got:#010x}"
     await apb.write(offset, 0xEEFF0000, strb=0b1000)
     got = await apb.read(offset)
-    assert got == 0xEEBB33DD, f"PREAMBLE after a one-byte write: {got:#010x}"
+    assert got == 0xEEBB33DD, f"ACQ_REF[0] after a one-byte write: {got:#010x}"
     dut._log.info("regs_partial_strobe: byte lanes checked")
 
 
@@ -207,9 +207,9 @@ async def regs_first_cycle_after_reset(dut):
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     await RisingEdge(dut.clk)
-    rdata, err, waits = await apb_transfer(dut, d["FOL_REG_PREAMBLE"], write=True, data=0x5A5A1234)
+    rdata, err, waits = await apb_transfer(dut, d["FOL_REG_ACQ_REF"], write=True, data=0x5A5A1234)
     assert err == 0 and waits == 0, f"first write after reset: err {err}, {waits} wait states"
-    rdata, err, waits = await apb_transfer(dut, d["FOL_REG_PREAMBLE"])
+    rdata, err, waits = await apb_transfer(dut, d["FOL_REG_ACQ_REF"])
     assert (rdata, err, waits) == (0x5A5A1234, 0, 0), f"read back {rdata:#x} err {err} waits {waits}"
 
     # A setup phase during reset is not seen, so the access gets one wait state
@@ -219,7 +219,7 @@ async def regs_first_cycle_after_reset(dut):
     dut.apb_psel.value = 1
     dut.apb_penable.value = 0
     dut.apb_pwrite.value = 0
-    dut.apb_paddr.value = d["FOL_REG_PREAMBLE"]
+    dut.apb_paddr.value = d["FOL_REG_ACQ_REF"]
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     dut.apb_penable.value = 1

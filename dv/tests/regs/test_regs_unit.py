@@ -433,7 +433,6 @@ async def regs_cfg_fields(dut):
     rng = random.Random(23)
     checks = 0
     simple = [
-        ("PREAMBLE", "cfg_preamble", 0xFFFFFFFF, 0),
         ("ACQ_THR", "cfg_acq_thr", 0xFFFF, 0),
         ("NOISE_SHIFT", "cfg_noise_shift", 0xF, 0),
         ("DOPPLER_RATE_MAX", "cfg_doppler_rate_max", 0xFFFF, 0),

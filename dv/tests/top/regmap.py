@@ -149,7 +149,6 @@ class Registers:
     # Front end and decoder tables
     async def set_front_end(self, cfg, maxstar):
         c = self.const
-        await self.write("PREAMBLE", cfg.preamble)
         for word in range(16):
             value = 0
             for lane in range(4):

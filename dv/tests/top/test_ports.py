@@ -72,7 +72,7 @@ async def apb_port_bits(dut):
     env.regs = regs
     apb = ApbChecks(env)
     ident = regs.const("ID_VALUE")
-    preamble = regs.addr("PREAMBLE")
+    table = regs.addr("ACQ_REF")
 
     # Read ID at each byte address of its word with every PPROT value
     for prot in range(8):
@@ -82,36 +82,36 @@ async def apb_port_bits(dut):
                 env.error(f"ID read at byte {byte} with PPROT {prot} gave {value}, expected {ident:#x}")
     dut._log.info("ID reads the same at every byte address and PPROT value")
 
-    # Write PREAMBLE through each byte address and read it back aligned
+    # Write ACQ_REF[0] through each byte address and read it back aligned
     patterns = [0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A, 0x0F0F0F0F, 0xF0F0F0F0, 0x3C3CC3C3, 0xC3C33C3C]
     for index, pattern in enumerate(patterns):
-        await apb.write(preamble + index % 4, pattern, prot=7 - index)
-        value = await apb.read(preamble, prot=index)
+        await apb.write(table + index % 4, pattern, prot=7 - index)
+        value = await apb.read(table, prot=index)
         if value != pattern:
-            env.error(f"PREAMBLE written at byte {index % 4} reads {value}, expected {pattern:#010x}")
-    dut._log.info("PREAMBLE written at every byte address reads back, every data bit both ways")
+            env.error(f"ACQ_REF[0] written at byte {index % 4} reads {value}, expected {pattern:#010x}")
+    dut._log.info("ACQ_REF[0] written at every byte address reads back, every data bit both ways")
 
     # Merge byte lanes with every strobe value
     for strb in range(16):
-        await apb.write(preamble, 0x00000000)
-        await apb.write(preamble, 0xFFFFFFFF, strb=strb)
+        await apb.write(table, 0x00000000)
+        await apb.write(table, 0xFFFFFFFF, strb=strb)
         lanes = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
-        value = await apb.read(preamble)
+        value = await apb.read(table)
         if value != lanes:
-            env.error(f"PREAMBLE after a write with PSTRB {strb:#x} reads {value}, expected {lanes:#010x}")
+            env.error(f"ACQ_REF[0] after a write with PSTRB {strb:#x} reads {value}, expected {lanes:#010x}")
     dut._log.info("PSTRB keeps the lanes whose strobe is 0")
 
     # Access unmapped words, which answer PSLVERR, read 0 and change nothing
-    await apb.write(preamble, 0x12345678)
-    unmapped = [0x020, 0x03C, 0x15C, 0x41C, 0x600, 0xFFC]
+    await apb.write(table, 0x12345678)
+    unmapped = [0x020, 0x03C, 0x040, 0x15C, 0x41C, 0x600, 0xFFC]
     for index, address in enumerate(unmapped):
         value = await apb.read(address + index % 4, prot=index % 8, error=True)
         if value != 0:
             env.error(f"read of unmapped {address:#05x} returned {value}, expected 0")
         await apb.write(address, 0xFFFFFFFF, prot=(index + 3) % 8, error=True)
-    value = await apb.read(preamble)
+    value = await apb.read(table)
     if value != 0x12345678:
-        env.error(f"PREAMBLE reads {value:#x} after the writes to unmapped words, expected 0x12345678")
+        env.error(f"ACQ_REF[0] reads {value:#x} after the writes to unmapped words, expected 0x12345678")
     dut._log.info("%d unmapped words answered PSLVERR", len(unmapped))
 
     env.check(final=True)

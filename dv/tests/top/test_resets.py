@@ -168,7 +168,6 @@ async def check_after_reset(env, waits, data, error, tready_low, want_waits, wan
         "DOPPLER_RATE_MAX": reset_cfg.doppler_rate_max,
         "SNR_SHIFT": reset_cfg.snr_shift,
         "LLR_SCALE_MAX": reset_cfg.llr_scale_max,
-        "PREAMBLE": reset_cfg.preamble,
     }
     for name, value in want.items():
         seen = await regs.read(name)
