@@ -2150,7 +2150,8 @@ is not reached within its depth.
      - fol_siso_dp, full size, ``MAXSTAR_EN`` = 1
      - no valid path of an issued step reaches the top of the metric range,
        and the reference state of every step stays off the floor
-     - smtbmc yices, bounded from reset to depth 6 only
+     - smtbmc yices, bounded from reset to depth 6 only, which no outer step
+       reaches
    * - ``metric_range_inner_*``
      - fol_siso_dp, 7-bit metrics, inner half, ``MAXSTAR_EN`` = 1
      - the same two limits over whole recursions
@@ -2531,13 +2532,20 @@ generators are equal or differ only in the oldest tap and exactly 511 for a
 few other pairs (six steps), and at most 449 for the default generators 23
 and 35 (nine steps). The saturation is part of the specified arithmetic, so
 the RTL and the model still agree, but the range claim of the specification
-does not hold for those generators. For the default generators at ±31 it is
-not proved.
+does not hold for those generators. For the default generators at ±31 at
+full width nothing checks the outer range, neither a proof nor a bounded
+run. The induction covers the outer half at 7 bits only, and
+``dp_range_bmc`` (below) ends before any outer step reaches the ACS stage.
 
-Task ``dp_range_bmc`` is older and stays as a bounded check. It runs the same
-datapath at full width from reset to depth 6, with both halves and ±31 as the
-limit of every channel and a priori value, which the induction above does not
-cover for the outer half. It states its rules at the datapath's tag input,
+Task ``dp_range_bmc`` is older and stays as a bounded check of the inner
+half. It runs the same datapath at full width from reset to depth 6, with
+both halves and ±31 as the limit of every channel and a priori value. The
+first outer recursion step reaches the ACS stage at step 10 of a trace from
+reset, so at depth 6 the task sees no outer step and cannot fail on the
+outer range. A depth that
+covers enough outer steps to matter (the search above needed nine steps
+before the largest sum for the default generators) was not run. It states
+its rules at the datapath's tag input,
 two cycles ahead of the ACS stage, and assumes the following:
 
 * Reset is applied in the first cycle only. The job fields (the half type
