@@ -490,7 +490,8 @@ follows.
    write, the commit is refused at once. ``COMMIT_RESULT`` becomes
    ``COMMIT_BUSY`` in the next cycle and nothing else changes.
 3. Otherwise ``STATUS.COMMIT_PENDING`` is set and the shadow goes to the
-   profile checker in fol_ilv, which takes up to about 2,200 cycles.
+   profile checker in fol_ilv, which ends within 2·N + 8 cycles of its
+   start (see Profile commit check).
 4. If the checker accepts the profile, the shadow is written into copy c and
    ``prof_cur[p]`` becomes c in the same cycle. ``COMMIT_RESULT`` becomes
    ``COMMIT_DONE``.
