@@ -347,7 +347,9 @@ Job life cycle
 --------------
 
 A burst becomes a job when its lead group is verified and the channel's ring
-has room for it. Every job completes exactly once, with one completion entry.
+has room for it. Every job completes exactly once, with one completion entry,
+unless it is dropped at a full queue before it enters it (see Counted events
+and errors).
 Jobs complete in the order in which they leave the decoder, which is the
 order in which they entered the job queue. A job gives its ring space back
 after its symbols have been fetched, or when it completes without a fetch.
@@ -372,16 +374,20 @@ Counted events and errors
    * - Ring too full at verification
      - burst demodulated but not stored, ``CNT_RING_FULL``, no job
    * - Job finds the queue full and the channel's pending slot busy
-     - burst dropped, ``CNT_PEND_DROP``, its ring space returned at once
+     - burst dropped, ``CNT_PEND_DROP``, its ring space returned at once, no
+       completion
    * - Spill write error or staging overrun
      - job created with the error flag, completes as SPILL_ERROR,
-       ``CNT_SPILL_ERR``
+       ``CNT_SPILL_ERR``. If the job is then dropped at a full queue as
+       above, it counts in both ``CNT_SPILL_ERR`` and ``CNT_PEND_DROP`` and
+       gets no completion.
    * - Fetch read error
      - job completes as FETCH_ERROR, ``CNT_FETCH_ERR``
    * - Result write error
      - ``CNT_OUT_ERR``; see the results section
    * - Channel reset with jobs in flight
-     - each job completes once as ABORTED, ``CNT_ABORTED``
+     - each job completes once as ABORTED, ``CNT_ABORTED``, except a job
+       dropped at a full queue as above (see Channel reset)
 
 The register section lists the counters and interrupt bits.
 
@@ -397,6 +403,15 @@ before that point is aborted wherever it is (waiting for its spill writes,
 pending, queued, being fetched or decoding) and completes once as ABORTED.
 A channel reset applies even when the channel receives no samples. The burst
 sequence number of the channel restarts at 0.
+
+There is one exception. An aborted job that was still waiting for its spill
+writes is placed like any other job when they finish. If the queue is full
+and the channel's pending slot already holds an earlier job of the channel,
+the aborted job is dropped. Its ring space is returned and it gets no
+completion entry, so it is not counted in ``CNT_ABORTED`` either. The drop
+is counted in ``CNT_PEND_DROP`` (and in ``CNT_SPILL_ERR`` if the job carries
+a spill error), which is how you can tell that a reset channel has fewer
+ABORTED completions than jobs in flight.
 
 Requests that meet
 ------------------

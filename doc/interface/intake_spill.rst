@@ -419,8 +419,9 @@ token. In that cycle:
 - A job entry of the channel that waits for write responses, is being placed,
   or sits in the pending slot (including one being offered) gets
   ``aborted`` = 1. It still enters the queue and completes once as ABORTED,
-  returning its space in order. If it finds the pending slot busy, it is
-  dropped as any other entry.
+  returning its space in order. If it is placed while the queue is full and
+  the channel's pending slot is busy, it is dropped as any other entry
+  (case 3 above) and gets no completion.
 
 Every later token of the channel starts from the idle state.
 

@@ -656,7 +656,8 @@ event occurs.
      - bursts dropped with the queue and the pending slot full
    * - 5
      - ``CNT_SPILL_ERR``
-     - jobs created with a spill error
+     - jobs with a spill error, including those then dropped at a full
+       queue, which also count in ``CNT_PEND_DROP``
    * - 6
      - ``CNT_JOB_CREATED``
      - jobs created

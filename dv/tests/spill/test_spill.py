@@ -564,6 +564,61 @@ async def resets_of_pending_entries(dut):
 
 
 @cocotb.test()
+async def reset_entry_dropped_at_full_queue(dut):
+    """A reset job that waits for responses, with an error, is dropped behind its pending slot."""
+    bench = await start(dut, 27, ring_size=1, stall=0.2)
+
+    # Fill channel 20's pending slot while the queue is blocked
+    for tok in bench.burst(20, (0, 0)):
+        bench.add_slot(tok)
+    for _ in range(20):
+        bench.add_slot(None)
+
+    # Store a second burst with its responses held and an error on its first data unit
+    mark = len(bench.slots)
+    for tok in bench.burst(20, (0, 0)):
+        bench.add_slot(tok)
+    bench.add_slot({"ch": 20, "is_reset": 1})
+    release = len(bench.slots) + 3
+    for _ in range(20):
+        bench.add_slot(None)
+    unblock_at = len(bench.slots)
+    for _ in range(10):
+        bench.add_slot(None)
+    bench.mem.inject.add(RING_BASE + 20 * 4096 + 32 * (3 + 1))
+    real_take = bench.mem.take_aw
+
+    def take_aw(aw, cycle):
+        if aw["addr"] in bench.mem.inject:
+            bench.model.write_error(20)
+        real_take(aw, cycle)
+
+    bench.mem.take_aw = take_aw
+
+    def block(b):
+        b.queue_ready = False
+
+    def hold(b):
+        b.mem.hold_b.add(20)
+
+    def free_b(b):
+        b.mem.hold_b.discard(20)
+
+    def unblock(b):
+        b.queue_ready = True
+        b.model.admit_all()
+
+    await bench.run(60000, actions={0: block, mark: hold, release: free_b, unblock_at: unblock})
+    bench.check_end()
+    got = [(b.ch, b.hdr_off, b.aborted, b.err) for b in bench.accepted]
+    dut._log.info("jobs: %s; events %s", got, bench.events)
+    assert got == [(20, 0, True, False)], f"jobs {got}"
+    assert bench.events["pend_drop"] == 1 and bench.events["spill_err"] == 1, f"events {bench.events}"
+    assert bench.events["job_created"] == 1, f"events {bench.events}"
+    assert bench.aborts == [20]
+
+
+@cocotb.test()
 async def write_queue_full(dut):
     """Quiesced writes fill the queue: halves are lost and every last half and header too."""
     bench = await start(dut, 27, ring_size=1, stall=0.0)

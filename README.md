@@ -395,6 +395,12 @@ meet the same budget when joined (`doc/layout.rst`).
 - With mixed burst lengths at worst-case alignment, a channel that sends
   short bursts can lose bursts while its pending slot waits. They are counted
   in `CNT_PEND_DROP` (1 in each case of `make load-mixed`).
+- A job of a reset channel that still waits for its spill writes is dropped,
+  with no ABORTED completion, if the queue is full and the channel's pending
+  slot already holds an earlier job when the writes finish. Only
+  `CNT_PEND_DROP` shows it (Interface, Channel reset). Guaranteeing the
+  completion would need a second pending slot per channel or holding the
+  entry back, which fol_spill does not do.
 - `make test` took about 13 minutes on 8 cores (770 s for 195 tests, with
   coverage counted), against the ten minutes aimed at. The whole `.ci/run`
   took 23 minutes. The six macro-mapped runs added since (two top-level
