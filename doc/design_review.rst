@@ -18,7 +18,8 @@ RTL was written. The rows F belong to the two-stage front end (coherent
 hypothesis bank, strong-signal floor and lead verification). The rows L
 belong to a loop schedule that was tried on a patched copy of the model
 against the slips and not adopted (architecture document, section Loops
-and slips). Each row
+and slips). The rows D come from a reading of the finished specification
+against the RTL. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -685,3 +686,50 @@ listed in the README's known issues.
      - low
      - Not checked on the present loops, which were not part of the review.
      - none
+   * - D1
+     - A write to ``PREAMBLE`` (0x040) changes nothing, because no unit reads
+       the field and detection uses ``ACQ_REF`` alone, while the
+       specification presented it as the preamble pattern with a default
+       that the reset value did not have.
+     - medium
+     - The register is removed. The requirements ask for a programmable
+       preamble, which ``ACQ_REF`` provides. 0x040 is reserved and answers
+       with ``PSLVERR``, and the field, the header entry and the model's
+       register write are gone.
+     - ``regs_undefined_addresses`` in ``test_regs_top.py``,
+       ``apb_port_bits`` in ``test_ports.py``
+   * - D2
+     - The outer metric range of the default generators at ±31 was said to
+       be checked by ``dp_range_bmc``, but the first outer step reaches the
+       ACS stage at step 10 of a trace from reset, past its depth of 6.
+     - medium
+     - The documents now say that nothing checks that range at full width,
+       and why. A deeper bounded run was not made.
+     - none
+   * - D3
+     - A job of a reset channel that waits for its spill writes is dropped
+       with no ABORTED completion when the queue is full and the channel's
+       pending slot is busy, against the top-level rule that every such job
+       completes once.
+     - medium
+     - The top-level specification states the exception and that
+       ``CNT_PEND_DROP`` shows it. The RTL is unchanged, because a
+       guarantee needs a second pending slot or holding the entry back. It
+       is a known issue.
+     - ``reset_entry_dropped_at_full_queue`` in ``test_spill.py``
+   * - D4
+     - ``CNT_SPILL_ERR`` counts an entry with a spill error that is then
+       dropped, which the register definition (jobs created with a spill
+       error) left out.
+     - low
+     - The definition now includes dropped entries, which count in both
+       ``CNT_SPILL_ERR`` and ``CNT_PEND_DROP``.
+     - ``reset_entry_dropped_at_full_queue`` in ``test_spill.py`` (a
+       dropped entry with an error pulses both events)
+   * - D5
+     - The register section gave the profile check as up to about 2,200
+       cycles, while the checker clears N map bits and then runs N
+       generator steps (4,181 cycles for a legal profile at K = 1,024).
+     - low
+     - Both sections give the bound 2·N + 8 cycles.
+     - ``commit_check`` in ``test_ilv.py``
