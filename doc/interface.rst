@@ -349,10 +349,10 @@ Job life cycle
 A burst becomes a job when its lead group is verified and the channel's ring
 has room for it. Every job completes exactly once, with one completion entry,
 unless it is dropped at a full queue before it enters it (see Counted events
-and errors).
-Jobs complete in the order in which they leave the decoder, which is the
-order in which they entered the job queue. A job gives its ring space back
-after its symbols have been fetched, or when it completes without a fetch.
+and errors). Jobs complete in the order in which they leave the decoder,
+which is the order in which they entered the job queue. A job gives its ring
+space back after its symbols have been fetched, or when it completes without
+a fetch.
 
 Counted events and errors
 -------------------------
