@@ -2542,10 +2542,9 @@ half. It runs the same datapath at full width from reset to depth 6, with
 both halves and ±31 as the limit of every channel and a priori value. The
 first outer recursion step reaches the ACS stage at step 10 of a trace from
 reset, so at depth 6 the task sees no outer step and cannot fail on the
-outer range. A depth that
-covers enough outer steps to matter (the search above needed nine steps
-before the largest sum for the default generators) was not run. It states
-its rules at the datapath's tag input,
+outer range. A depth that covers enough outer steps to matter (the search
+above needed nine steps before the largest sum for the default generators)
+was not run. It states its rules at the datapath's tag input,
 two cycles ahead of the ACS stage, and assumes the following:
 
 * Reset is applied in the first cycle only. The job fields (the half type
