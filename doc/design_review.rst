@@ -700,12 +700,13 @@ listed in the README's known issues.
        ``apb_port_bits`` in ``test_ports.py``
    * - D2
      - The outer metric range of the default generators at ±31 was said to
-       be checked by ``dp_range_bmc``, but the first outer step reaches the
-       ACS stage at step 10 of a trace from reset, past its depth of 6.
+       be checked by ``dp_range_bmc``, but within its depth of 6 only one
+       outer step from the reset metrics reaches the ACS stage, and three
+       steps first reach it at step 10.
      - medium
      - The documents now say that nothing checks that range at full width,
-       and why. A deeper bounded run was not made.
-     - none
+       and why.
+     - cover points on a copy of ``dp_range``, run by hand
    * - D3
      - A job of a reset channel that waits for its spill writes is dropped
        with no ABORTED completion when the queue is full and the channel's

@@ -2150,8 +2150,8 @@ is not reached within its depth.
      - fol_siso_dp, full size, ``MAXSTAR_EN`` = 1
      - no valid path of an issued step reaches the top of the metric range,
        and the reference state of every step stays off the floor
-     - smtbmc yices, bounded from reset to depth 6 only, which no outer step
-       reaches
+     - smtbmc yices, bounded from reset to depth 6 only, which covers one
+       outer step
    * - ``metric_range_inner_*``
      - fol_siso_dp, 7-bit metrics, inner half, ``MAXSTAR_EN`` = 1
      - the same two limits over whole recursions
@@ -2535,16 +2535,20 @@ the RTL and the model still agree, but the range claim of the specification
 does not hold for those generators. For the default generators at ±31 at
 full width nothing checks the outer range, neither a proof nor a bounded
 run. The induction covers the outer half at 7 bits only, and
-``dp_range_bmc`` (below) ends before any outer step reaches the ACS stage.
+``dp_range_bmc`` (below) ends after a single outer step.
 
 Task ``dp_range_bmc`` is older and stays as a bounded check of the inner
 half. It runs the same datapath at full width from reset to depth 6, with
-both halves and ±31 as the limit of every channel and a priori value. The
-first outer recursion step reaches the ACS stage at step 10 of a trace from
-reset, so at depth 6 the task sees no outer step and cannot fail on the
-outer range. A depth that covers enough outer steps to matter (the search
-above needed nine steps before the largest sum for the default generators)
-was not run. It states its rules at the datapath's tag input,
+both halves and ±31 as the limit of every channel and a priori value. An
+outer step takes a beat pair, and cover points counting the outer beats and
+pairs at the ACS stage, run by hand on a copy of the harness and not kept,
+were first reached at these steps of a trace from reset: the first beat at
+step 4, one pair at step 6, two at step 8 and three at step 10 (the pair
+counts are registered, so they show one step late). At depth 6 the task
+therefore sees one outer step, which starts from the reset metrics and
+cannot reach the top, and it cannot fail on the outer range. The search
+above needed nine steps for the largest sum of the default generators. It
+states its rules at the datapath's tag input,
 two cycles ahead of the ACS stage, and assumes the following:
 
 * Reset is applied in the first cycle only. The job fields (the half type

@@ -348,11 +348,10 @@ meet the same budget when joined (`doc/layout.rst`).
   five steps), so the range claim of the specification fails for them. The
   saturation is specified, so RTL and model agree. Nothing checks the outer
   range of the default generators at ±31 at full width. The induction does
-  not reach it, and `dp_range_bmc` stops at depth 6, while the first outer
-  step reaches the ACS stage at step 10 of a trace from reset, so that task
-  cannot fail on the outer range. A bounded run deep enough to cover several
-  outer steps was not made. The time of `make formal` on the eight jobs of
-  CI was not measured.
+  not reach it, and `dp_range_bmc` stops at depth 6, where a trace from
+  reset has brought one outer step to the ACS stage (three are first
+  counted there at step 10), so that task cannot fail on the outer range. The
+  time of `make formal` on the eight jobs of CI was not measured.
 - Layout: fol_out, fol_ilv and fol_jobq are laid out and pass. fol_siso missed the
   port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
   once its clock tree of about 350 ps was built. Both came from the loader's
