@@ -2547,8 +2547,10 @@ step 4, one pair at step 6, two at step 8 and three at step 10 (the pair
 counts are registered, so they show one step late). At depth 6 the task
 therefore sees one outer step, which starts from the reset metrics and
 cannot reach the top, and it cannot fail on the outer range. The search
-above needed nine steps for the largest sum of the default generators. It
-states its rules at the datapath's tag input,
+above needed nine steps for the largest sum of the default generators. The
+same task run by hand to depth 24 was stopped after eight minutes in the
+solver at step 6, so a bound of that depth is not part of ``make formal``.
+It states its rules at the datapath's tag input,
 two cycles ahead of the ACS stage, and assumes the following:
 
 * Reset is applied in the first cycle only. The job fields (the half type
