@@ -340,8 +340,8 @@ Every burst carries the complement of its CRC, so no job stops early and every
 job runs to the iteration limit of 6. The block keeps its register reset
 values, the profile and the detection settings included, except for the
 memory layout (``RING_SIZE`` 2, and ``COMP_LOG2`` large enough for every
-result) and the front-end tables (preamble, acquisition reference and
-matched-filter taps), which are those of the model's configuration.
+result) and the front-end tables (acquisition reference and matched-filter
+taps), which are those of the model's configuration.
 
 ``dv/load/check.py`` passes a run when all of these hold:
 
@@ -808,9 +808,10 @@ build only.
    * - ``test_ports.py``
        ``apb_port_bits``
      - Reads and writes at every byte address of a word, with every
-       ``PPROT`` value, every ``PSTRB`` value on an RW register and six
-       unmapped words, which must answer ``PSLVERR``, read 0 and change
-       nothing. ``PREAMBLE`` reads back every data bit both ways.
+       ``PPROT`` value, every ``PSTRB`` value on an RW register and seven
+       unmapped words (the reserved 0x040 among them), which must answer
+       ``PSLVERR``, read 0 and change nothing. ``ACQ_REF[0]`` reads back
+       every data bit both ways.
    * - ``test_ports.py``
        ``axi_layouts_and_strobes``
      - A random layout of the four areas within their alignments (seed
@@ -2472,7 +2473,8 @@ is not reached within its depth.
      - fol_siso_dp, full size, ``MAXSTAR_EN`` = 1
      - no valid path of an issued step reaches the top of the metric range,
        and the reference state of every step stays off the floor
-     - smtbmc yices, bounded from reset to depth 6 only
+     - smtbmc yices, bounded from reset to depth 6 only, which covers one
+       outer step
    * - ``metric_range_inner_*``
      - fol_siso_dp, 7-bit metrics, inner half, ``MAXSTAR_EN`` = 1
      - the same two limits over whole recursions
@@ -2853,13 +2855,25 @@ generators are equal or differ only in the oldest tap and exactly 511 for a
 few other pairs (six steps), and at most 449 for the default generators 23
 and 35 (nine steps). The saturation is part of the specified arithmetic, so
 the RTL and the model still agree, but the range claim of the specification
-does not hold for those generators. For the default generators at ±31 it is
-not proved.
+does not hold for those generators. For the default generators at ±31 at
+full width nothing checks the outer range, neither a proof nor a bounded
+run. The induction covers the outer half at 7 bits only, and
+``dp_range_bmc`` (below) ends after a single outer step.
 
-Task ``dp_range_bmc`` is older and stays as a bounded check. It runs the same
-datapath at full width from reset to depth 6, with both halves and ±31 as the
-limit of every channel and a priori value, which the induction above does not
-cover for the outer half. It states its rules at the datapath's tag input,
+Task ``dp_range_bmc`` is older and stays as a bounded check of the inner
+half. It runs the same datapath at full width from reset to depth 6, with
+both halves and ±31 as the limit of every channel and a priori value. An
+outer step takes a beat pair, and cover points counting the outer beats and
+pairs at the ACS stage, run by hand on a copy of the harness and not kept,
+were first reached at these steps of a trace from reset: the first beat at
+step 4, one pair at step 6, two at step 8 and three at step 10 (the pair
+counts are registered, so they show one step late). At depth 6 the task
+therefore sees one outer step, which starts from the reset metrics and
+cannot reach the top, and it cannot fail on the outer range. The search
+above needed nine steps for the largest sum of the default generators. The
+same task run by hand to depth 24 was stopped after eight minutes in the
+solver at step 6, so a bound of that depth is not part of ``make formal``.
+It states its rules at the datapath's tag input,
 two cycles ahead of the ACS stage, and assumes the following:
 
 * Reset is applied in the first cycle only. The job fields (the half type

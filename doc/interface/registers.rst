@@ -119,10 +119,10 @@ the offset shown plus 4·n, except for the profile copies.
      - 0
      - ``COMP_HEAD`` of the latest job with a result write error, bits 15:0
    * - 0x040
-     - ``PREAMBLE``
-     - RW
-     - 0
-     - ``preamble``, bit i is preamble symbol i
+     - reserved
+     -
+     -
+     - answers with ``PSLVERR``
    * - 0x044
      - ``ACQ_THR``
      - RW
@@ -490,7 +490,8 @@ follows.
    write, the commit is refused at once. ``COMMIT_RESULT`` becomes
    ``COMMIT_BUSY`` in the next cycle and nothing else changes.
 3. Otherwise ``STATUS.COMMIT_PENDING`` is set and the shadow goes to the
-   profile checker in fol_ilv, which takes up to about 2,200 cycles.
+   profile checker in fol_ilv, which ends within 2·N + 8 cycles of its
+   start (see Profile commit check).
 4. If the checker accepts the profile, the shadow is written into copy c and
    ``prof_cur[p]`` becomes c in the same cycle. ``COMMIT_RESULT`` becomes
    ``COMMIT_DONE``.
@@ -655,7 +656,8 @@ event occurs.
      - bursts dropped with the queue and the pending slot full
    * - 5
      - ``CNT_SPILL_ERR``
-     - jobs created with a spill error
+     - jobs with a spill error, including those then dropped at a full
+       queue, which also count in ``CNT_PEND_DROP``
    * - 6
      - ``CNT_JOB_CREATED``
      - jobs created

@@ -450,10 +450,12 @@ acquisition known issue below.
   metric saturates at the top with some generator pairs (with 20 and 20
   octal and every a priori value at −31 the reference model saturates after
   five steps), so the range claim of the specification fails for them. The
-  saturation is specified, so RTL and model agree. For the default
-  generators at ±31 the outer range is not proved and is checked only by
-  `dp_range_bmc`, from reset to depth 6. The time of `make formal` on the
-  eight jobs of CI was not measured.
+  saturation is specified, so RTL and model agree. Nothing checks the outer
+  range of the default generators at ±31 at full width. The induction does
+  not reach it, and `dp_range_bmc` stops at depth 6, where a trace from
+  reset has brought one outer step to the ACS stage (three are first
+  counted there at step 10), so that task cannot fail on the outer range. The
+  time of `make formal` on the eight jobs of CI was not measured.
 - Layout: fol_out, fol_ilv and fol_jobq are laid out and pass. fol_siso missed the
   port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
   once its clock tree of about 350 ps was built. Both came from the loader's
@@ -496,6 +498,12 @@ acquisition known issue below.
 - With mixed burst lengths at worst-case alignment, a channel that sends
   short bursts can lose bursts while its pending slot waits. They are counted
   in `CNT_PEND_DROP` (1 in each case of `make load-mixed`).
+- A job of a reset channel that still waits for its spill writes is dropped,
+  with no ABORTED completion, if the queue is full and the channel's pending
+  slot already holds an earlier job when the writes finish. Only
+  `CNT_PEND_DROP` shows it (Interface, Channel reset). Guaranteeing the
+  completion would need a second pending slot per channel or holding the
+  entry back, which fol_spill does not do.
 - `make test` took 3,692 s of CPU time and 2,825 s of wall time on 4
   workers, on the 8-core machine at a load of 16 to 34, and `make mutants`
   took 4,053 s of CPU time. From the CPU times of its targets, the whole
