@@ -1,0 +1,172 @@
+"""fol_ingress at the full sample rate: channel resets in groups, and bursts on the stream."""
+
+import random
+from pathlib import Path
+
+import cocotb
+import pytest
+
+from common import runner
+from tests.ingress.fol_types import NUM_CH
+from tests.ingress.test_ingress import SLOT, SWEEP, start
+
+SAMPLE_CYCLES = 25
+FRAME_CYCLES = NUM_CH * SAMPLE_CYCLES
+# A request raised in cycle t takes part in picks from cycle t + 2 on
+SEEN_AFTER = 2
+# The pick of a token is made in cycle 1 of its slot, 18 cycles before the edge
+PICK_BEFORE_EDGE = SLOT - 2
+
+
+def carries_reset(tok):
+    return tok["is_reset"] or tok.get("reset_ahead", 0)
+
+
+def carries_sample(tok):
+    return not tok["is_reset"]
+
+
+class LoadWatch:
+    """Record what is sent, what comes out and what is counted as dropped."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.sent = {ch: [] for ch in range(NUM_CH)}
+        self.issued = {ch: [] for ch in range(NUM_CH)}
+        self.dropped = []
+        self.requests = []
+        check_token = bench.check_token
+        check_events = bench.check_events
+
+        def token_hook(cycle, want):
+            check_token(cycle, want)
+            if want["valid"]:
+                self.issued[want["ch"]].append((self.offset + cycle, dict(want)))
+
+        def events_hook(cycle, want):
+            check_events(cycle, want)
+            if int(bench.dut.o_evt_overflow.value):
+                self.dropped.append((self.offset + cycle, int(bench.dut.o_evt_overflow_ch.value)))
+
+        bench.check_token = token_hook
+        bench.check_events = events_hook
+        self.offset = 0
+
+    def check_drops(self, reset_mask, label):
+        live = [(cycle, ch) for cycle, ch in self.dropped if not (reset_mask >> ch) & 1]
+        self.bench.dut._log.info("%s: %d samples dropped, %d of them on channels not reset", label,
+                                 len(self.dropped), len(live))
+        assert not live, f"{label}: samples of channels not reset were dropped: {sorted({ch for _, ch in live})}"
+        assert not self.dropped, f"{label}: samples of reset channels were dropped: {self.dropped[:8]}"
+
+    def check_samples(self, label):
+        for ch in range(NUM_CH):
+            got = [(tok["re"], tok["im"]) for _, tok in self.issued[ch] if carries_sample(tok)]
+            want = [(re & 0xFFF, im & 0xFFF) for re, im in self.sent[ch]]
+            assert got == want[:len(got)], f"{label}: channel {ch} samples out of order or changed"
+            # The last few samples may still sit in the FIFO when the run ends
+            assert len(want) - len(got) <= 1, f"{label}: channel {ch} issued {len(got)} of {len(want)} samples"
+
+    def check_resets(self, label):
+        for cycle, mask in self.requests:
+            for ch in range(NUM_CH):
+                if not (mask >> ch) & 1:
+                    continue
+                later = [(edge, tok) for edge, tok in self.issued[ch] if edge - PICK_BEFORE_EDGE >= cycle + SEEN_AFTER]
+                resets = [edge for edge, tok in later if carries_reset(tok)]
+                assert resets, f"{label}: channel {ch} got no reset for the request of cycle {cycle}"
+                first = resets[0]
+                early = [edge for edge, tok in later if carries_sample(tok) and edge < first]
+                assert not early, (f"{label}: channel {ch} issued a sample at cycle {early[0]} ahead of its "
+                                   f"reset at cycle {first} (request in cycle {cycle})")
+
+
+def even_stream(rng, watch, phase):
+    """One sample every 25 cycles, channels in channelizer order."""
+    count = [0]
+
+    def sample(cycle):
+        if cycle < SWEEP + phase or (cycle - SWEEP - phase) % SAMPLE_CYCLES:
+            return None
+        ch = count[0] % NUM_CH
+        count[0] += 1
+        transfer = (ch, rng.randrange(-2048, 2048), rng.randrange(-2048, 2048))
+        watch.sent[ch].append(transfer[1:])
+        return transfer
+
+    return sample
+
+
+async def reset_group_under_load(dut, mask, seed):
+    """Raise one CH_RESET request for mask at several stream and slot phases."""
+    bench = await start(dut, seed, 400_000)
+    rng = random.Random(seed)
+    watch = LoadWatch(bench)
+    stream = even_stream(rng, watch, phase=7)
+    # Stream position (channel) and slot phase of each request
+    writes = [(0, 3), (12, 11), (31, 19), (45, 0), (97, 6), (127, 14)]
+    times = []
+    start_cycle = SWEEP + 2 * FRAME_CYCLES
+    for index, (position, slot_phase) in enumerate(writes):
+        base = start_cycle + index * 3 * FRAME_CYCLES + position * SAMPLE_CYCLES
+        times.append(base + slot_phase)
+    end = times[-1] + 3 * FRAME_CYCLES
+
+    def traffic(cycle):
+        transfer = stream(cycle)
+        if cycle in times:
+            watch.requests.append((cycle, mask))
+            dut._log.info("cycle %d: reset request for %d channels", cycle, bin(mask).count("1"))
+            return transfer, mask
+        return transfer, 0
+
+    await bench.run(end, traffic)
+    label = f"{bin(mask).count('1')} channels"
+    dut._log.info("%s: %s", label, bench.stats)
+    watch.check_drops(mask, label)
+    watch.check_resets(label)
+    watch.check_samples(label)
+
+
+@cocotb.test()
+async def reset_32_under_load(dut):
+    """One CH_RESET word (channels 0 to 31) at 12.8 MS/s."""
+    await reset_group_under_load(dut, (1 << 32) - 1, 31)
+
+
+@cocotb.test()
+async def reset_64_under_load(dut):
+    """Two CH_RESET words (channels 0 to 63) at 12.8 MS/s."""
+    await reset_group_under_load(dut, (1 << 64) - 1, 32)
+
+
+@cocotb.test()
+async def reset_128_under_load(dut):
+    """Every channel reset at once at 12.8 MS/s."""
+    await reset_group_under_load(dut, (1 << NUM_CH) - 1, 33)
+
+
+@cocotb.test()
+async def reset_upper_half_under_load(dut):
+    """Channels 64 to 127, so the round-robin pointer starts away from the group."""
+    await reset_group_under_load(dut, ((1 << 64) - 1) << 64, 34)
+
+
+SOURCES = ["fol_pkg.sv", "fol_ingress_pkg.sv", "fol_ram_sp.sv", "fol_fifo.sv", "fol_ingress.sv"]
+
+
+@pytest.mark.xfail(strict=True, reason="a group reset at full load holds the FIFO head and drops "
+                                       "samples of live channels")
+@pytest.mark.parametrize("fe_stages", [5, 4])
+def test_ingress_reset_load(fe_stages):
+    root = runner.ROOT / "rtl"
+    runner.run(
+        toplevel="fol_ingress",
+        sources=[root / name for name in SOURCES],
+        test_module="test_ingress_load",
+        test_dir=Path(__file__).parent,
+        build_name=f"ingress/fe{fe_stages}",
+        parameters={"FE_STAGES": fe_stages},
+        testcase=["reset_32_under_load", "reset_64_under_load", "reset_128_under_load",
+                  "reset_upper_half_under_load"],
+    )
