@@ -107,6 +107,18 @@ channel on ``o_evt_overflow_ch``, in the cycle after the transfer. fol_regs
 counts it and sets the channel's sticky overflow bit. Samples already in the
 FIFO are issued even if their channel is disabled afterwards.
 
+The FIFO drains one sample per slot, faster than the 12.8 MS/s of 128
+channels, and the channelizer must keep its stream within this pacing rule:
+in any stretch of n consecutive cycles it sends at most 16 + floor(n / 25)
+samples. It can therefore send 16 samples back-to-back, but on average no
+more than one sample every 25 cycles. A stream within the rule never finds the
+FIFO full, and channel resets do not change that (see Reset requests for the
+one exception). A stream beyond it can fill the FIFO, and every sample that
+then arrives is dropped and counted by rule 2 (``CNT_OVERFLOW`` and the
+channel's bit in ``CH_OVERFLOW``). For example, 17 samples sent back-to-back
+into an empty FIFO with no pick in the cycles of the second to the sixteenth
+transfer lose the seventeenth.
+
 Initialization sweep
 ~~~~~~~~~~~~~~~~~~~~
 

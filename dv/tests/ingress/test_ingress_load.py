@@ -61,7 +61,7 @@ class LoadWatch:
 
     def check_samples(self, label):
         for ch in range(NUM_CH):
-            got = [(tok["re"], tok["im"]) for _, tok in self.issued[ch] if carries_sample(tok)]
+            got = [(tok["re"] & 0xFFF, tok["im"] & 0xFFF) for _, tok in self.issued[ch] if carries_sample(tok)]
             want = [(re & 0xFFF, im & 0xFFF) for re, im in self.sent[ch]]
             assert got == want[:len(got)], f"{label}: channel {ch} samples out of order or changed"
             # The last few samples may still sit in the FIFO when the run ends
@@ -152,6 +152,71 @@ async def reset_upper_half_under_load(dut):
     await reset_group_under_load(dut, ((1 << 64) - 1) << 64, 34)
 
 
+def scheduled_stream(rng, watch, cycles):
+    """Samples at the given cycles, channels in channelizer order."""
+    order = {cycle: index for index, cycle in enumerate(sorted(cycles))}
+
+    def sample(cycle):
+        if cycle not in order:
+            return None
+        ch = order[cycle] % NUM_CH
+        transfer = (ch, rng.randrange(-2048, 2048), rng.randrange(-2048, 2048))
+        watch.sent[ch].append(transfer[1:])
+        return transfer
+
+    return sample
+
+
+async def paced_run(dut, cycles, seed):
+    bench = await start(dut, seed, 200_000)
+    watch = LoadWatch(bench)
+    stream = scheduled_stream(random.Random(seed), watch, cycles)
+    await bench.run(max(cycles) + 40 * SLOT, lambda cycle: (stream(cycle), 0))
+    dut._log.info("%d samples sent, %d dropped", len(cycles), len(watch.dropped))
+    return watch
+
+
+# The pick of cycle 1 of every slot, and the start of the first group
+FIRST_PICK = SWEEP + 1
+FIRST_GROUP = SWEEP + 2
+
+
+@cocotb.test()
+async def pacing_sixteen_back_to_back(dut):
+    """Groups of 16 at every slot phase, then 16 ahead of a full-rate stream, drop nothing."""
+    cycles = []
+    # Space the groups 3 cycles more than the average allows, so they walk through the slot
+    for group in range(20):
+        begin = FIRST_GROUP + group * (16 * SAMPLE_CYCLES + 3)
+        cycles += range(begin, begin + 16)
+    begin = cycles[-1] + 16 * SAMPLE_CYCLES + 1
+    cycles += range(begin, begin + 16)
+    cycles += range(begin + 16 * SAMPLE_CYCLES, begin + 16 * SAMPLE_CYCLES + 300 * SAMPLE_CYCLES, SAMPLE_CYCLES)
+    watch = await paced_run(dut, cycles, 40)
+    watch.check_drops(0, "groups of 16")
+    watch.check_samples("groups of 16")
+
+
+@cocotb.test()
+async def pacing_seventeen_back_to_back(dut):
+    """Groups of 17 at the average rate lose the 17th sample when no pick falls inside the group."""
+    cycles = []
+    want = []
+    for group in range(16):
+        begin = FIRST_GROUP + group * 17 * SAMPLE_CYCLES
+        cycles += range(begin, begin + 17)
+        # A pop in the cycle of the 17th transfer does not make room
+        if not any((cycle - FIRST_PICK) % SLOT == 0 for cycle in range(begin + 1, begin + 16)):
+            want.append((begin + 16 + 1, (group * 17 + 16) % NUM_CH))
+    watch = await paced_run(dut, cycles, 60)
+    assert len(want) >= 4, "too few groups without a pick"
+    assert watch.dropped == want, f"overflow pulses {watch.dropped[:4]}, expected {want[:4]}"
+    for ch in range(NUM_CH):
+        issued = sum(1 for _, tok in watch.issued[ch] if carries_sample(tok))
+        dropped = sum(1 for _, dropped_ch in watch.dropped if dropped_ch == ch)
+        assert issued + dropped == len(watch.sent[ch]), f"channel {ch}: samples neither issued nor counted"
+
+
 SOURCES = ["fol_pkg.sv", "fol_ingress_pkg.sv", "fol_ram_sp.sv", "fol_fifo.sv", "fol_ingress.sv"]
 
 
@@ -169,4 +234,18 @@ def test_ingress_reset_load(fe_stages):
         parameters={"FE_STAGES": fe_stages},
         testcase=["reset_32_under_load", "reset_64_under_load", "reset_128_under_load",
                   "reset_upper_half_under_load"],
+    )
+
+
+@pytest.mark.parametrize("fe_stages", [5, 4])
+def test_ingress_pacing(fe_stages):
+    root = runner.ROOT / "rtl"
+    runner.run(
+        toplevel="fol_ingress",
+        sources=[root / name for name in SOURCES],
+        test_module="test_ingress_load",
+        test_dir=Path(__file__).parent,
+        build_name=f"ingress/fe{fe_stages}",
+        parameters={"FE_STAGES": fe_stages},
+        testcase=["pacing_sixteen_back_to_back", "pacing_seventeen_back_to_back"],
     )
