@@ -66,8 +66,9 @@ Every register returns to its reset value and every queued or running job is
 lost. The APB port answers from the first cycle after ``i_rst_n`` rises.
 ``o_s_axis_tready`` is low while ``i_rst_n`` is low and for the 128 cycles
 that follow, while the context of every channel is initialized. It then rises
-and stays high while ``CTRL.QUIESCE`` is clear. It never drops for load: a
-sample that finds the intake full is dropped and counted.
+and stays high while ``CTRL.QUIESCE`` is clear. It never drops for load. A
+sample that finds the intake full is dropped and counted, which never happens
+to a stream that keeps to the pacing rule of section Sample intake.
 
 To reset the block while the rest of the system keeps running, first set
 ``CTRL.QUIESCE``. The block then accepts no samples, starts no new AXI
