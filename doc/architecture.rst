@@ -63,10 +63,13 @@ verify and track mode it is split between fol_sync (160 bits), fol_fade
 never in both modes, and this overlay is what keeps the front end inside the
 SRAM budget. Each unit casts its slice to a struct of its own package.
 
-A channel reset sets a bit in a 128-bit pending vector in fol_ingress. The
-channel's reset token then takes a slot that has no sample, carries the idle
-record down the pipeline and takes effect in fol_spill, which broadcasts an
-abort for the channel to fol_jobq.
+A channel reset sets a bit in a 128-bit pending vector in fol_ingress. If a
+sample of the channel reaches the head of the intake FIFO first, its token
+carries the reset with the idle record. Otherwise the channel gets a reset
+token of its own in a slot that no sample can use, and its next sample may
+follow that token before it comes back. A reset therefore never holds up a
+sample, however many channels are reset at once. Either token takes effect in
+fol_spill, which broadcasts an abort for the channel to fol_jobq.
 
 Profile copies
 ~~~~~~~~~~~~~~

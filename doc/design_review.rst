@@ -18,7 +18,10 @@ RTL was written. The rows F belong to the two-stage front end (coherent
 hypothesis bank, strong-signal floor and lead verification). The rows L
 belong to a loop schedule that was tried on a patched copy of the model
 against the slips and not adopted (architecture document, section Loops
-and slips). Each row
+and slips). The rows I belong to the reset schedule of the intake, which was
+changed after a fault found in the built design. The rows I2 to I7 come from
+the review of the first proposed fix, which used aged requests, and were
+answered by the schedule that was built. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -685,3 +688,38 @@ listed in the README's known issues.
      - low
      - Not checked on the present loops, which were not part of the review.
      - none
+   * - I1
+     - A reset of many channels at once under full load drops samples of channels that were not reset. A sample whose channel has a reset pending holds the FIFO until round robin reaches that channel and its reset token comes back, and reset tokens fill the blocked slots with the next channels of the stream. At 12.8 MS/s six requests for channels 0 to 31 dropped 41 samples of channels 34 to 61, and six for all 128 channels dropped 458.
+     - high
+     - A sample token carries its channel's pending reset (``reset_ahead``) with the idle record. Reset tokens of their own go only in slots that no sample can use, and a sample may follow its channel's reset token in flight, starting from the idle record.
+     - ``test_ingress_reset_load`` (requests for 32, 64 and 128 channels at six stream and slot phases) in ``dv/tests/ingress``
+   * - I2
+     - With aged requests, a group of channels that starts sending again one to two frames after its requests (``CH_ENABLE`` cleared and set, or resets under quiesce) meets reset tokens just ahead of the stream and drops up to 15 samples.
+     - high
+     - Requests are not aged. A reset token in flight no longer holds its channel's next sample, so no reset token can stall the FIFO.
+     - ``restart_group_after_enable`` and ``restart_all_in_groups`` in ``test_ingress_reset_load``
+   * - I3
+     - Aged requests delay the reset of a silent channel by 3,217 to 6,424 cycles, so a job that ends as the channel is reset can complete as OK.
+     - high
+     - No ageing. A reset goes in the first slot after the request that has no sample or carries a sample of the channel. The latency of an isolated request is as before, and the interface specification states the rule.
+     - ``channel_reset_in_burst`` and ``channel_reset_in_decoder`` in ``dv/tests/top`` (both builds)
+   * - I4
+     - Counting reset-carrying samples toward the reset-token bound of ``reset_tokens`` would ease the test, and requests near its end were never checked.
+     - medium
+     - The counts are kept apart with the bound on reset tokens unchanged, and the test drains and checks that every request was served.
+     - ``reset_tokens`` in ``dv/tests/ingress``
+   * - I5
+     - The proposal left open which bits a pick clears and what a request raised in the clearing cycle does.
+     - medium
+     - One pending vector as before. The pick clears the bit first and a request of the same cycle then sets it, stated in the interface specification and followed by the model and the RTL.
+     - ``reset_tokens`` in ``dv/tests/ingress`` (requests on every cycle of the slot)
+   * - I6
+     - No limit on the burstiness of the sample stream was stated, so the FIFO's margin was undefined. 17 back-to-back samples can overflow without any reset.
+     - low
+     - The intake section states the pacing rule (at most 16 + floor(n / 25) samples in n cycles) and the overflow beyond it.
+     - ``pacing_sixteen_back_to_back`` and ``pacing_seventeen_back_to_back`` in ``dv/tests/ingress``
+   * - I7
+     - A token with ``reset_ahead`` that made a detection would return holding a copy and suppress its release. The burst-end cover point saw only reset tokens.
+     - low
+     - Assertions in fol_spill and fol_ingress that such a token carries no symbol, verify pass or captured copy. ``c_reset_at_burst_end`` accepts either kind of reset.
+     - ``resets_with_samples`` in ``dv/tests/spill``, assertions on in every test

@@ -393,7 +393,9 @@ A channel is reset by a write of 1 to its bit of ``CH_RESET``, and by any
 change of its bit in ``CH_ENABLE``. The reset replaces the channel's context
 with the idle record, releases any profile copy it holds and rewinds a ring
 reservation in progress. It takes effect at one point of the front-end
-pipeline, a few slots after the request. Every job of the channel created
+pipeline, when its token reaches fol_spill. fol_ingress issues that token in
+the first slot after the request that has no sample or carries a sample of
+the channel (section Reset requests). Every job of the channel created
 before that point is aborted wherever it is (waiting for its spill writes,
 pending, queued, being fetched or decoding) and completes once as ABORTED.
 A channel reset applies even when the channel receives no samples. The burst

@@ -321,7 +321,8 @@ read internal state of fol_spill, fol_spill_wr and fol_jobq.
      - a detection on preamble-like noise is dropped by lead verification
    * - ``c_reset_at_burst_end``
      - fol_spill
-     - a channel's reset token follows the token of its burst's last symbol
+     - a channel's reset, in a reset token or a sample token with
+       ``reset_ahead``, follows the token of its burst's last symbol
    * - ``c_reprofile_at_burst_end``
      - fol_regs_prof
      - a burst gives its profile copy back in the cycle a commit flips that

@@ -76,17 +76,25 @@ module fol_ingress
   logic     [    NUM_CH-1:0] pending_nxt;
   logic     [    NUM_CH-1:0] inflight_r;
   logic     [    NUM_CH-1:0] inflight_nxt;
+  logic     [    NUM_CH-1:0] reset_inflight_r;
+  logic     [    NUM_CH-1:0] reset_inflight_nxt;
+  logic     [    NUM_CH-1:0] snap_r;
   logic     [    NUM_CH-1:0] cand_r;
   logic     [      CH_W-1:0] rr_r;
   logic                      rst_any;
   logic     [      CH_W-1:0] rst_ch;
   logic                      pick_phase;
   logic                      pick_sample;
+  logic                      pick_ahead;
+  logic                      pick_behind;
   logic                      pick_reset;
 
   // Token under construction
   logic                      tok_valid_r;
   logic                      tok_reset_r;
+  logic                      tok_ahead_r;
+  logic                      tok_fresh_r;
+  logic                      tok_behind_r;
   logic     [      CH_W-1:0] tok_ch_r;
   sample_t                   tok_sample_r;
 
@@ -187,47 +195,68 @@ module fol_ingress
 
   // Decide the token of the next slot edge
   assign pick_phase = init_done_r && (phase_r == PHASE_PICK);
-  assign pick_sample = pick_phase && fifo_pop_valid
-      && !inflight_r[fifo_head.ch] && !cand_r[fifo_head.ch];
+  assign pick_sample = pick_phase && fifo_pop_valid && !inflight_r[fifo_head.ch];
+  assign pick_ahead = snap_r[fifo_head.ch];
+  assign pick_behind = reset_inflight_r[fifo_head.ch];
   assign pick_reset = pick_phase && !pick_sample && rst_any;
   assign fifo_pop = pick_sample;
   assign wb_write = slot_r && i_wb_tok.valid;
 
+  // Track requests and tokens in flight, sample and reset tokens apart
   always_comb begin
-    pending_nxt  = pending_r;
-    inflight_nxt = inflight_r;
+    pending_nxt        = pending_r;
+    inflight_nxt       = inflight_r;
+    reset_inflight_nxt = reset_inflight_r;
     if (pick_reset) begin
-      pending_nxt[rst_ch]  = 1'b0;
-      inflight_nxt[rst_ch] = 1'b1;
+      pending_nxt[rst_ch]        = 1'b0;
+      reset_inflight_nxt[rst_ch] = 1'b1;
     end
     if (pick_sample) begin
       inflight_nxt[fifo_head.ch] = 1'b1;
+      if (pick_ahead) begin
+        pending_nxt[fifo_head.ch] = 1'b0;
+      end
     end
     if (wb_write) begin
-      inflight_nxt[i_wb_tok.ch] = 1'b0;
+      if (i_wb_tok.is_reset) begin
+        reset_inflight_nxt[i_wb_tok.ch] = 1'b0;
+      end else begin
+        inflight_nxt[i_wb_tok.ch] = 1'b0;
+      end
     end
     pending_nxt = pending_nxt | i_ch_reset;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r   <= '0;
-      inflight_r  <= '0;
-      cand_r      <= '0;
-      rr_r        <= CH_W'(NUM_CH - 1);
-      tok_valid_r <= 1'b0;
-      tok_reset_r <= 1'b0;
-      tok_ch_r    <= '0;
+      pending_r        <= '0;
+      inflight_r       <= '0;
+      reset_inflight_r <= '0;
+      snap_r           <= '0;
+      cand_r           <= '0;
+      rr_r             <= CH_W'(NUM_CH - 1);
+      tok_valid_r      <= 1'b0;
+      tok_reset_r      <= 1'b0;
+      tok_ahead_r      <= 1'b0;
+      tok_fresh_r      <= 1'b0;
+      tok_behind_r     <= 1'b0;
+      tok_ch_r         <= '0;
     end else begin
-      pending_r  <= pending_nxt;
-      inflight_r <= inflight_nxt;
+      pending_r        <= pending_nxt;
+      inflight_r       <= inflight_nxt;
+      reset_inflight_r <= reset_inflight_nxt;
       if (init_done_r && phase_r == PHASE_SNAP) begin
-        cand_r <= pending_r & ~inflight_r;
+        snap_r <= pending_r;
+        cand_r <= pending_r & ~inflight_r & ~reset_inflight_r;
       end
+      // A sample behind its channel's reset token takes the idle record and no copy
       if (pick_phase) begin
-        tok_valid_r <= pick_sample || pick_reset;
-        tok_reset_r <= pick_reset;
-        tok_ch_r    <= pick_sample ? fifo_head.ch : rst_ch;
+        tok_valid_r  <= pick_sample || pick_reset;
+        tok_reset_r  <= pick_reset;
+        tok_ahead_r  <= pick_sample && pick_ahead;
+        tok_fresh_r  <= pick_reset || (pick_sample && (pick_ahead || pick_behind));
+        tok_behind_r <= pick_sample && pick_behind;
+        tok_ch_r     <= pick_sample ? fifo_head.ch : rst_ch;
       end
       if (pick_reset) begin
         rr_r <= rst_ch;
@@ -283,13 +312,14 @@ module fol_ingress
     o_tok              = '0;
     o_tok.valid        = tok_valid_r;
     o_tok.is_reset     = tok_reset_r;
+    o_tok.reset_ahead  = tok_ahead_r;
     o_tok.ch           = tok_ch_r;
     o_tok.prof_sel     = tok_valid_r ? i_cfg.ch_profile[tok_ch_r] : '0;
     o_tok.sample       = tok_sample_r;
-    o_tok.rec          = (tok_valid_r && !tok_reset_r) ? stored : '0;
-    o_tok.hold_in      = tok_valid_r && stored.common.hold;
-    o_tok.hold_in_prof = tok_valid_r ? stored.common.prof_idx : '0;
-    o_tok.hold_in_copy = tok_valid_r && stored.common.prof_copy;
+    o_tok.rec          = (tok_valid_r && !tok_fresh_r) ? stored : '0;
+    o_tok.hold_in      = tok_valid_r && !tok_behind_r && stored.common.hold;
+    o_tok.hold_in_prof = (tok_valid_r && !tok_behind_r) ? stored.common.prof_idx : '0;
+    o_tok.hold_in_copy = tok_valid_r && !tok_behind_r && stored.common.prof_copy;
   end
 
   // Release a profile copy that came back unheld
@@ -339,8 +369,21 @@ module fol_ingress
   else $error("fol_ingress: sample issued for a channel in flight");
 
   a_wb_was_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_write |-> inflight_r[i_wb_tok.ch])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   wb_write |-> (i_wb_tok.is_reset ? reset_inflight_r[i_wb_tok.ch]
+                                                   : inflight_r[i_wb_tok.ch]))
   else $error("fol_ingress: write-back of a channel not in flight");
+
+  a_reset_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pick_reset |-> !inflight_r[rst_ch] && !reset_inflight_r[rst_ch])
+  else $error("fol_ingress: reset token for channel %0d with a token in flight", rst_ch);
+
+  // A token that starts from the idle record cannot capture a profile copy
+  a_ahead_holds_no_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   wb_write && i_wb_tok.reset_ahead |-> !i_wb_tok.rec.common.hold)
+  else $error("fol_ingress: channel %0d came back holding a copy after its reset", i_wb_tok.ch);
 
   a_wb_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

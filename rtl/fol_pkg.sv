@@ -143,6 +143,7 @@ package fol_pkg;
   typedef struct packed {
     logic                    valid;
     logic                    is_reset;
+    logic                    reset_ahead;
     logic [CH_W-1:0]         ch;
     logic [PROF_W-1:0]       prof_sel;
     sample_t sample;

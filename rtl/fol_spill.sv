@@ -88,6 +88,7 @@ module fol_spill
   logic        [  RING_OFF_W-1:0] a_wr_adv_r;
   logic        [  RING_OFF_W-1:0] a_wr_back_r;
   logic        [       RSV_W-1:0] a_size_r;
+  logic                           tok_reset;
   logic                           tok_store;
   logic                           tok_sym_ok;
   logic        [    RING_OFF_W:0] unit_raw;
@@ -216,6 +217,9 @@ module fol_spill
   assign wr_adv_raw = {1'b0, rs_r.wr_pos} + (RING_OFF_W + 1)'(need_r);
   assign wr_back_raw = {1'b0, rs_r.wr_pos} - (RING_OFF_W + 1)'(rs_r.cur_size);
 
+  // Apply a reset carried by a sample token as one carried by a reset token
+  assign tok_reset = tok_r.is_reset || tok_r.reset_ahead;
+
   // Decide the reservation and the header position
   always_ff @(posedge i_clk) begin
     if (phase_r == PH_LOAD) begin
@@ -225,7 +229,7 @@ module fol_spill
       a_active_r    <= (rs_r.cur_size != '0);
       a_reserve_r   <= 1'b0;
       a_ring_full_r <= 1'b0;
-      if (tok_r.verify_pass && !tok_r.is_reset && rs_r.cur_size == '0) begin
+      if (tok_r.verify_pass && !tok_reset && rs_r.cur_size == '0) begin
         if (!busy && i_cfg.ring_size != '0
             && (RING_OFF_W + 1)'(need_r) <= {1'b0, ring_units} - {1'b0, rs_r.used}) begin
           a_reserve_r <= 1'b1;
@@ -241,17 +245,16 @@ module fol_spill
     end
   end
 
-  assign a_hdr_off = a_reserve_r ? rs_r.wr_pos : a_wr_back_r;
+  assign a_hdr_off  = a_reserve_r ? rs_r.wr_pos : a_wr_back_r;
 
   // Place the symbol and form the new ring state
-  assign tok_store = tok_r.valid && !tok_r.is_reset && tok_r.sym_valid
-      && (a_active_r || a_reserve_r);
+  assign tok_store  = tok_r.valid && !tok_reset && tok_r.sym_valid && (a_active_r || a_reserve_r);
   assign tok_sym_ok = (tok_r.sym_idx < syms_r);
-  assign unit_raw = {1'b0, a_hdr_off} + (RING_OFF_W + 1)'(tok_r.sym_idx[SYM_W-1:5]) + 1'b1;
+  assign unit_raw   = {1'b0, a_hdr_off} + (RING_OFF_W + 1)'(tok_r.sym_idx[SYM_W-1:5]) + 1'b1;
 
   always_comb begin
     word_nxt = rs_r;
-    if (tok_r.is_reset) begin
+    if (tok_reset) begin
       if (a_active_r) begin
         word_nxt.wr_pos   = a_wr_back_r;
         word_nxt.used     = rs_r.used - RING_OFF_W'(rs_r.cur_size);
@@ -284,7 +287,7 @@ module fol_spill
 
   always_ff @(posedge i_clk) begin
     if (phase_r == PH_NEXT) begin
-      b_reset_r <= tok_r.is_reset;
+      b_reset_r <= tok_reset;
       b_reserve_r <= a_reserve_r;
       b_ring_full_r <= a_ring_full_r;
       b_put_r <= tok_store && tok_sym_ok;
@@ -522,9 +525,15 @@ module fol_spill
 `ifndef SYNTHESIS
   a_no_negative_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   phase_r == PH_NEXT && tok_r.valid && tok_r.is_reset && a_active_r
+                   phase_r == PH_NEXT && tok_r.valid && tok_reset && a_active_r
                    |-> rs_r.used >= RING_OFF_W'(rs_r.cur_size))
   else $error("fol_spill: ring %0d occupancy would go negative", tok_r.ch);
+
+  a_ahead_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   phase_r == PH_NEXT && tok_r.valid && tok_r.reset_ahead
+                   |-> !tok_r.sym_valid && !tok_r.verify_pass && !tok_r.rec.common.hold)
+  else $error("fol_spill: reset of channel %0d came with a symbol or a capture", tok_r.ch);
 
   a_used_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> b_word_r.used <= ring_units)

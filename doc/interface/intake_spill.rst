@@ -112,8 +112,8 @@ channels, and the channelizer must keep its stream within this pacing rule:
 in any stretch of n consecutive cycles it sends at most 16 + floor(n / 25)
 samples. It can therefore send 16 samples back-to-back, but on average no
 more than one sample every 25 cycles. A stream within the rule never finds the
-FIFO full, and channel resets do not change that (see Reset requests for the
-one exception). A stream beyond it can fill the FIFO, and every sample that
+FIFO full, however many channels are reset and whenever, as long as no
+channel sends twice within six slots. A stream beyond it can fill the FIFO, and every sample that
 then arrives is dropped and counted by rule 2 (``CNT_OVERFLOW`` and the
 channel's bit in ``CH_OVERFLOW``). For example, 17 samples sent back-to-back
 into an empty FIFO with no pick in the cycles of the second to the sixteenth
@@ -139,22 +139,28 @@ ends the slot.
 In cycle 1 of every slot fol_ingress picks the token for the next slot edge by
 the first rule that applies:
 
-1. Sample. The FIFO is not empty, and the channel of its oldest sample has no
-   token in flight and no reset pending. The sample leaves the FIFO.
-2. Reset. Some channel has a reset pending and no token in flight. The first
-   such channel in round-robin order gets a reset token and its pending bit
-   is cleared.
+1. Sample. The FIFO is not empty and the channel of its oldest sample has no
+   sample token in flight. The sample leaves the FIFO. If the channel has a
+   reset pending, the token also carries the reset (``reset_ahead`` = 1) and
+   the pending bit is cleared.
+2. Reset. Some channel has a reset pending and no token of either kind in
+   flight. The first such channel in round-robin order gets a reset token
+   and its pending bit is cleared.
 3. Nothing. The slot is empty (``valid`` = 0, every field 0).
 
-Only the oldest sample is ever considered. If it must wait, every sample
-behind it waits too, and overflows can follow. The channelizer's round-robin
-order never makes a sample wait.
+Only the oldest sample is ever considered. It waits only while a sample token
+of its own channel is in flight, and every sample behind it waits too. A
+reset never makes a sample wait. A reset token goes only in a slot that no
+sample can use, and a sample may follow its channel's reset token while that
+token is still in flight.
 
 A channel has a token in flight from the cycle 1 in which its token is picked
 until the slot edge at which fol_ingress takes that token back from fol_spill
 (see Write-back). That edge is five slots after the token leaves fol_ingress
 in the default build and four in the lean build, so one channel can get a
-token at most every six (lean: five) slots.
+sample token at most every six (lean: five) slots. A reset token and one
+sample token of the same channel can be in flight together, the reset token
+ahead.
 
 Reset requests
 ~~~~~~~~~~~~~~
@@ -165,16 +171,23 @@ pick of cycle 1 of the next slot, and rules 1 and 2 both see that same
 snapshot of the pending vector. A request raised in cycle 0 or 1 waits for the
 following slot. A request for a channel that already has a reset pending is
 merged with it, except one raised in cycle 1 of the slot whose pick clears
-that bit. The bit then stays set, and the channel gets a second reset token
-later.
+that bit. The bit then stays set, and the channel gets a second reset later.
+In that cycle the pick clears its bit first and the new request then sets it.
 
-Round-robin order starts at the channel after the last one that got a reset
-token and wraps from 127 to 0. After reset it starts at channel 0.
+A channel whose sample reaches the head of the FIFO gets its reset in that
+sample's token, so the reset takes no slot of its own. Any other channel,
+silent, disabled or not yet at the head, gets a reset token in the next slot
+that no sample uses, in round-robin order. The reset therefore takes effect
+within the first slot that has no sample or carries a sample of the channel.
+At the full rate of 128 channels one slot in five has no sample. Round-robin
+order starts at the channel after the last one that got a reset token and
+wraps from 127 to 0. After reset it starts at channel 0. Rule 1 does not move
+it.
 
-Because a sample whose channel has a reset pending waits, a reset always goes
-ahead of every sample of its channel that had not been issued when the request
-was seen. A silent or disabled channel still gets its reset token in an empty
-slot.
+Because a sample token applies its reset before its sample, and a sample
+behind a reset token in flight starts from the idle record, a reset always
+goes ahead of every sample of its channel that had not been issued when the
+request was seen.
 
 Tokens
 ~~~~~~
@@ -184,42 +197,62 @@ fol_ingress fills these fields of ``fe_tok_t`` and sets every other field to
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 22 26 26 26
 
    * - Field
      - Sample token
+     - Sample token with reset
      - Reset token
    * - ``valid``
      - 1
      - 1
+     - 1
    * - ``is_reset``
      - 0
+     - 0
      - 1
+   * - ``reset_ahead``
+     - 0
+     - 1
+     - 0
    * - ``ch``
+     - channel
      - channel
      - channel
    * - ``prof_sel``
      - ``ch_profile[ch]`` at the slot edge
      - ``ch_profile[ch]`` at the slot edge
+     - ``ch_profile[ch]`` at the slot edge
    * - ``sample``
+     - I and Q of the sample
      - I and Q of the sample
      - 0
    * - ``rec``
-     - the channel's record from the context RAM
+     - the channel's record from the context RAM, or the idle record while
+       the channel's reset token is in flight
+     - the idle record
      - the idle record
    * - ``hold_in``, ``hold_in_prof``, ``hold_in_copy``
-     - ``rec.common.hold``, ``prof_idx``, ``prof_copy`` of the stored record
+     - ``rec.common.hold``, ``prof_idx``, ``prof_copy`` of the stored record,
+       or 0 while the channel's reset token is in flight
+     - as for a sample token
      - the same fields of the stored record
 
-A reset token carries the stored record's hold fields so that a profile copy
-held by the reset channel is released when the token comes back.
+A token that applies a reset carries the stored record's hold fields so that
+a profile copy held by the reset channel is released when the token comes
+back. A sample token behind a reset token in flight carries none, because
+that reset token releases the copy. To fol_acq, fol_sync, fol_fade and fol_mf a sample token with
+reset looks exactly like the first sample token after a reset token, because
+it starts from the idle record. They pass ``reset_ahead`` on unchanged.
+Because an idle record is in search mode, such a token never leaves fol_mf
+with a symbol or a verify pass.
 
 Write-back
 ~~~~~~~~~~
 
 At every slot edge fol_ingress takes ``i_wb_tok``, the token leaving
-fol_spill. If it is valid, its channel is no longer in flight from that edge
-on, and its record is written into the context RAM at that edge: the idle
+fol_spill. If it is valid, its channel has no token of its kind (reset or
+sample) in flight from that edge on, and its record is written into the context RAM at that edge: the idle
 record for a reset token, the returned ``rec`` otherwise. If ``hold_in`` of
 the returned token is 1 and the written record has ``common.hold`` = 0,
 ``o_hold_rel_valid`` pulses in cycle 0 with ``hold_in_prof`` and
@@ -230,7 +263,7 @@ Soft-symbol spill
 
 fol_spill takes every token from fol_mf at the slot edge and passes it on to
 fol_ingress unchanged. It reads these token fields: ``valid``, ``is_reset``,
-``ch``, ``verify_pass``, ``sym_valid``, ``llr``, ``sym_idx``, ``sym_last``,
+``reset_ahead``, ``ch``, ``verify_pass``, ``sym_valid``, ``llr``, ``sym_idx``, ``sym_last``,
 ``snr_est``, ``isi_w``, ``llr_scale``, ``freq_est``, ``timing_est`` and
 ``rec.common`` fields ``prof_idx``, ``prof_copy`` and ``seq``. The profile of
 a token is ``cfg.prof[prof_idx][prof_copy]``. fol_mf must deliver the symbols
@@ -421,7 +454,8 @@ the order in which they entered the queue, so U never goes negative.
 Channel reset
 ~~~~~~~~~~~~~
 
-A reset token arriving at fol_spill pulses ``o_abort_valid`` with the channel
+A reset token, or a sample token with ``reset_ahead`` set, arriving at
+fol_spill pulses ``o_abort_valid`` with the channel
 on ``o_abort_ch`` in cycle 18 after the slot edge at which fol_spill takes the
 token. In that cycle:
 

@@ -244,6 +244,7 @@ class Token:
 
     valid: int = 0
     is_reset: int = 0
+    reset_ahead: int = 0
     ch: int = 0
     prof_sel: int = 0
     sample: tuple = (0, 0)
@@ -271,7 +272,8 @@ class Token:
 
 
 TOKEN_MEMBERS = [
-    ("valid", 1, False), ("is_reset", 1, False), ("ch", 7, False), ("prof_sel", 3, False),
+    ("valid", 1, False), ("is_reset", 1, False), ("reset_ahead", 1, False), ("ch", 7, False),
+    ("prof_sel", 3, False),
     ("sample_re", 12, True), ("sample_im", 12, True),
     ("interp_cnt", 2, False), ("interp_strobe", 2, False),
     ("interp1_re", 16, True), ("interp1_im", 16, True),
@@ -312,6 +314,13 @@ def sample_token(ch, re, im, rec, prof_sel=0):
     """Token of a sample, with the channel's profile select as fol_ingress looks it up."""
     common = rec_common(rec)
     return Token(valid=1, ch=ch, prof_sel=prof_sel, sample=(re, im), rec=rec, hold_in=common["hold"],
+                 hold_in_prof=common["prof_idx"], hold_in_copy=common["prof_copy"])
+
+
+def reset_sample_token(ch, re, im, stored_rec, prof_sel=0):
+    """Token of a sample that carries its channel's reset: idle record, stored hold fields."""
+    common = rec_common(stored_rec)
+    return Token(valid=1, reset_ahead=1, ch=ch, prof_sel=prof_sel, sample=(re, im), rec=0, hold_in=common["hold"],
                  hold_in_prof=common["prof_idx"], hold_in_copy=common["prof_copy"])
 
 
@@ -1050,11 +1059,12 @@ class Spill:
         if not tok.valid:
             return None
         ch = tok.ch
-        if tok.is_reset:
+        if tok.is_reset or tok.reset_ahead:
             burst = self.current.pop(ch, None)
             if burst is not None:
                 self.write[ch] = (self.write.get(ch, 0) - burst.size) % self.units
                 self.used[ch] = self.used.get(ch, 0) - burst.size
+        if tok.is_reset:
             return None
         common = rec_common(tok.rec)
         profile = cfg.prof[common["prof_idx"]][common["prof_copy"]]

@@ -24,7 +24,7 @@ module fol_spill_cov
   logic [NUM_CH-1:0] ended_r;
 
   assign b_fire = i_b_valid && i_b_ready;
-  assign sym    = i_tok.valid && !i_tok.is_reset && i_tok.sym_valid;
+  assign sym    = i_tok.valid && !i_tok.is_reset && !i_tok.reset_ahead && i_tok.sym_valid;
 
   // Remember which channels delivered their last symbol in their latest token
   always_ff @(posedge i_clk) begin
@@ -44,7 +44,7 @@ module fol_spill_cov
   // A channel reset in the token right after the burst's last symbol
   c_reset_at_burst_end :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_tok.valid && i_tok.is_reset && ended_r[i_tok.ch]);
+                  i_tok.valid && (i_tok.is_reset || i_tok.reset_ahead) && ended_r[i_tok.ch]);
 
   // A channel reset while the channel's job waits in its pending slot
   c_reset_job_pending :

@@ -41,8 +41,8 @@ COMMON = Layout([
 REC = Layout([("common", COMMON.width), ("view", REC_W - COMMON.width)])
 
 TOK = Layout([
-    ("valid", 1), ("is_reset", 1), ("ch", 7), ("prof_sel", 3), ("re", 12), ("im", 12), ("interp_cnt", 2),
-    ("interp_strobe", 2), ("interp", 64), ("freq_est", 16), ("timing_est", 16), ("sym_valid", 1),
+    ("valid", 1), ("is_reset", 1), ("reset_ahead", 1), ("ch", 7), ("prof_sel", 3), ("re", 12), ("im", 12),
+    ("interp_cnt", 2), ("interp_strobe", 2), ("interp", 64), ("freq_est", 16), ("timing_est", 16), ("sym_valid", 1),
     ("llr", 6), ("sym_idx", 12), ("sym_last", 1), ("verify_pass", 1), ("verify_fail", 1),
     ("snr_est", 16), ("isi_w", 8), ("llr_scale", 8), ("hold_in", 1), ("hold_in_prof", 3),
     ("hold_in_copy", 1), ("rec", REC_W),

@@ -26,7 +26,10 @@ class IngressModel:
         self.phase = 0
         self.fifo = deque()
         self.pending = 0
+        # Channels with a sample token or a reset token in flight
         self.inflight = 0
+        self.reset_inflight = 0
+        self.snap = 0
         self.cand = 0
         self.rr = NUM_CH - 1
         self.tok = None
@@ -48,16 +51,20 @@ class IngressModel:
     def token(self):
         if self.tok is None:
             return {"valid": 0}
-        kind, ch, re, im = self.tok
+        kind, ch, re, im, fresh, behind = self.tok
         stored = self.records[ch]
         common = COMMON.unpack(REC.get(stored, "common"))
+        # A sample behind a reset token in flight holds no copy
+        if behind:
+            common = {"hold": 0, "prof_idx": 0, "prof_copy": 0}
         return {
             "valid": 1,
             "is_reset": int(kind == "reset"),
+            "reset_ahead": int(kind == "ahead"),
             "ch": ch,
-            "re": re if kind == "sample" else 0,
-            "im": im if kind == "sample" else 0,
-            "rec": stored if kind == "sample" else 0,
+            "re": re,
+            "im": im,
+            "rec": 0 if fresh else stored,
             "hold_in": common["hold"],
             "hold_in_prof": common["prof_idx"],
             "hold_in_copy": common["prof_copy"],
@@ -81,38 +88,42 @@ class IngressModel:
                 self.overflow = transfer[0]
             else:
                 accept = transfer
-        picked = None
+        served = 0
         if self.init_done and self.phase == 1:
             head = self.fifo[0] if self.fifo else None
-            if head is not None and not (self.inflight >> head[0]) & 1 and not (self.cand >> head[0]) & 1:
+            if head is not None and not (self.inflight >> head[0]) & 1:
                 self.fifo.popleft()
-                self.tok = ("sample",) + tuple(head)
-                picked = head[0]
+                ch = head[0]
+                ahead = (self.snap >> ch) & 1
+                behind = (self.reset_inflight >> ch) & 1
+                self.tok = ("ahead" if ahead else "sample",) + tuple(head) + (ahead or behind, behind)
+                self.inflight |= 1 << ch
+                served = ahead << ch
             else:
                 ch = self.rr_pick()
                 if ch is not None:
-                    self.tok = ("reset", ch, 0, 0)
-                    self.pending &= ~(1 << ch)
+                    self.tok = ("reset", ch, 0, 0, 1, 0)
+                    self.reset_inflight |= 1 << ch
+                    served = 1 << ch
                     self.rr = ch
-                    picked = ch
                 else:
                     self.tok = None
         if accept is not None:
             self.fifo.append(accept)
-        new_cand = self.cand
         if self.init_done and self.phase == 0:
-            new_cand = self.pending & ~self.inflight
-        self.cand = new_cand
-        if picked is not None:
-            self.inflight |= 1 << picked
+            self.snap = self.pending
+            self.cand = self.pending & ~self.inflight & ~self.reset_inflight
         self.hold_rel = None
         if slot and wb["valid"]:
             rec = 0 if wb["is_reset"] else wb["rec"]
             self.records[wb["ch"]] = rec
-            self.inflight &= ~(1 << wb["ch"])
+            if wb["is_reset"]:
+                self.reset_inflight &= ~(1 << wb["ch"])
+            else:
+                self.inflight &= ~(1 << wb["ch"])
             if wb["hold_in"] and not COMMON.get(REC.get(rec, "common"), "hold"):
                 self.hold_rel = (wb["hold_in_prof"], wb["hold_in_copy"])
-        self.pending |= ch_reset
+        self.pending = (self.pending & ~served) | ch_reset
         if not self.init_done:
             self.cycle += 1
             if self.cycle == SWEEP:
@@ -128,8 +139,8 @@ def downstream(tok, rng_seed):
     rng = random.Random(rng_seed)
     common = COMMON.unpack(REC.get(tok["rec"], "common"))
     common["seq"] = (common["seq"] + 1) & 0xFFFF
-    # Take a profile copy now and then and give it back later
-    if not common["hold"] and rng.random() < 0.3:
+    # Take a profile copy now and then and give it back later, never from the idle record
+    if not common["hold"] and not tok.get("reset_ahead") and rng.random() < 0.3:
         common["hold"] = 1
         common["prof_idx"] = rng.randrange(8)
         common["prof_copy"] = rng.randrange(2)
@@ -152,8 +163,9 @@ class Bench:
         self.model = IngressModel()
         self.issued = deque([{"valid": 0}] * (fe_stages - 1))
         self.wb = {"valid": 0}
-        self.stats = {"tokens": 0, "samples": 0, "resets": 0, "overflows": 0, "hold_rel": 0,
+        self.stats = {"tokens": 0, "samples": 0, "resets": 0, "resets_ahead": 0, "overflows": 0, "hold_rel": 0,
                       "drops_disabled": 0}
+        self.reset_edges = {}
         self.slot_count = 0
 
     def drive_cfg(self):
@@ -164,7 +176,8 @@ class Bench:
     def drive_wb(self):
         tok = self.wb
         if tok["valid"]:
-            word = TOK.pack(valid=1, is_reset=tok["is_reset"], ch=tok["ch"], rec=tok["rec"],
+            word = TOK.pack(valid=1, is_reset=tok["is_reset"], reset_ahead=tok["reset_ahead"], ch=tok["ch"],
+                            rec=tok["rec"],
                             hold_in=tok["hold_in"], hold_in_prof=tok["hold_in_prof"],
                             hold_in_copy=tok["hold_in_copy"],
                             # Fields the unit must ignore
@@ -263,6 +276,9 @@ class Bench:
                 f"cycle {cycle}: token field {name} = {value:#x}, expected {expected:#x} (ch {want['ch']})"
         self.stats["tokens"] += 1
         self.stats["resets" if want["is_reset"] else "samples"] += 1
+        self.stats["resets_ahead"] += want["reset_ahead"]
+        if want["is_reset"] or want["reset_ahead"]:
+            self.reset_edges.setdefault(want["ch"], []).append(cycle)
 
 
 async def start(dut, seed, max_cycles):
@@ -351,11 +367,13 @@ async def reset_tokens(dut):
     """Resets of silent channels in empty slots, and resets that go ahead of waiting samples."""
     bench = await start(dut, 13, 40000)
     rng = random.Random(9)
+    requested = {}
 
     def traffic(cycle):
         ch_reset = 0
         transfer = None
-        if cycle < SWEEP:
+        # Drain at the end so that every request must have been served
+        if cycle < SWEEP or cycle >= SWEEP + 8000:
             return None, 0
         # Silent channels, several at once, on every cycle of the slot
         if cycle % 97 == 0:
@@ -368,12 +386,19 @@ async def reset_tokens(dut):
             transfer = sample_of(rng, rng.randrange(NUM_CH))
         if rng.random() < 0.003:
             ch_reset |= 1 << rng.choice([10, 11])
+        for ch in range(NUM_CH):
+            if (ch_reset >> ch) & 1:
+                requested[ch] = cycle
         return transfer, ch_reset
 
-    await bench.run(SWEEP + 8000, traffic)
+    await bench.run(SWEEP + 8000 + 40 * SLOT, traffic)
     dut._log.info("stats: %s", bench.stats)
     assert bench.stats["resets"] > 50, "too few reset tokens"
     assert bench.stats["samples"] > 100, "too few sample tokens"
+    # The pick of a token is made 18 cycles before its edge, and sees requests from 2 cycles earlier
+    for ch, cycle in requested.items():
+        served = [edge for edge in bench.reset_edges.get(ch, []) if edge - (SLOT - 2) >= cycle + 2]
+        assert served, f"channel {ch}: request of cycle {cycle} never served"
 
 
 @pytest.mark.parametrize("fe_stages", [5, 4])

@@ -152,6 +152,72 @@ async def reset_upper_half_under_load(dut):
     await reset_group_under_load(dut, ((1 << 64) - 1) << 64, 34)
 
 
+async def restart_group(dut, mask, seed, group):
+    """Disable a group with its reset requests, keep it silent, then enable it again.
+
+    Each change of an enable bit raises the channel's reset request, as fol_regs
+    does. The stream runs in groups of back-to-back samples at the average rate.
+    """
+    bench = await start(dut, seed, 600_000)
+    rng = random.Random(seed)
+    watch = LoadWatch(bench)
+    silent = [None]
+    count = [0]
+    period = group * SAMPLE_CYCLES
+    first = SWEEP + 9
+    # Silences of the group, as (start, length)
+    windows = []
+    begin = SWEEP + FRAME_CYCLES
+    for length in (0, 450, 2000, 3300, 5400, 7600):
+        windows.append((begin, length))
+        begin += length + 2 * FRAME_CYCLES
+    end = begin + FRAME_CYCLES
+    edges = {}
+    for start_cycle, length in windows:
+        edges[start_cycle] = "off"
+        edges[start_cycle + length + 1] = "on"
+
+    def traffic(cycle):
+        request = 0
+        if cycle in edges:
+            request = mask
+            watch.requests.append((cycle, mask))
+            if edges[cycle] == "off":
+                bench.cfg["ch_enable"] &= ~mask
+                silent[0] = mask
+            else:
+                bench.cfg["ch_enable"] |= mask
+                silent[0] = None
+        if cycle < first or (cycle - first) % period >= group:
+            return None, request
+        ch = count[0] % NUM_CH
+        count[0] += 1
+        if silent[0] is not None and (silent[0] >> ch) & 1:
+            return None, request
+        transfer = (ch, rng.randrange(-2048, 2048), rng.randrange(-2048, 2048))
+        watch.sent[ch].append(transfer[1:])
+        return transfer, request
+
+    await bench.run(end, traffic)
+    label = f"restart of {bin(mask).count('1')} channels in groups of {group}"
+    dut._log.info("%s: %s", label, bench.stats)
+    watch.check_drops(0, label)
+    watch.check_resets(label)
+    watch.check_samples(label)
+
+
+@cocotb.test()
+async def restart_group_after_enable(dut):
+    """Channels 0 to 63 disabled and enabled again at 12.8 MS/s, evenly spaced."""
+    await restart_group(dut, (1 << 64) - 1, 35, 1)
+
+
+@cocotb.test()
+async def restart_all_in_groups(dut):
+    """Every channel disabled and enabled again, samples in groups of 16."""
+    await restart_group(dut, (1 << NUM_CH) - 1, 36, 16)
+
+
 def scheduled_stream(rng, watch, cycles):
     """Samples at the given cycles, channels in channelizer order."""
     order = {cycle: index for index, cycle in enumerate(sorted(cycles))}
@@ -220,8 +286,6 @@ async def pacing_seventeen_back_to_back(dut):
 SOURCES = ["fol_pkg.sv", "fol_ingress_pkg.sv", "fol_ram_sp.sv", "fol_fifo.sv", "fol_ingress.sv"]
 
 
-@pytest.mark.xfail(strict=True, reason="a group reset at full load holds the FIFO head and drops "
-                                       "samples of live channels")
 @pytest.mark.parametrize("fe_stages", [5, 4])
 def test_ingress_reset_load(fe_stages):
     root = runner.ROOT / "rtl"
@@ -233,7 +297,7 @@ def test_ingress_reset_load(fe_stages):
         build_name=f"ingress/fe{fe_stages}",
         parameters={"FE_STAGES": fe_stages},
         testcase=["reset_32_under_load", "reset_64_under_load", "reset_128_under_load",
-                  "reset_upper_half_under_load"],
+                  "reset_upper_half_under_load", "restart_group_after_enable", "restart_all_in_groups"],
     )
 
 

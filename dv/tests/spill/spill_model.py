@@ -73,7 +73,7 @@ class SpillModel:
     # Tokens, in slot order
     def token(self, tok, prof):
         ch = tok["ch"]
-        if tok.get("is_reset"):
+        if tok.get("is_reset") or tok.get("reset_ahead"):
             self.aborts.append(ch)
             burst = self.cur[ch]
             if burst is not None:
@@ -84,6 +84,7 @@ class SpillModel:
                 self.waiting[ch].aborted = True
             if ch in self.pending:
                 self.pending[ch].aborted = True
+        if tok.get("is_reset"):
             return
         if tok.get("verify_pass") and self.cur[ch] is None:
             syms = burst_symbols(prof)

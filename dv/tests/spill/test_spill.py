@@ -162,7 +162,11 @@ class Bench:
         prof_idx, prof_copy = tok.get("prof", (0, 0))
         rec = REC.pack(common=COMMON.pack(prof_idx=prof_idx, prof_copy=prof_copy, seq=tok.get("seq", 0),
                                           hold=1, mode=2), view=0x5A5A5A)
-        return TOK.pack(valid=1, is_reset=tok.get("is_reset", 0), ch=tok["ch"], rec=rec,
+        # A sample that carries its reset starts from the idle record
+        if tok.get("reset_ahead"):
+            rec = 0
+        return TOK.pack(valid=1, is_reset=tok.get("is_reset", 0), reset_ahead=tok.get("reset_ahead", 0),
+                        ch=tok["ch"], rec=rec,
                         sym_valid=tok.get("sym_valid", 0), llr=tok.get("llr", 0),
                         sym_idx=tok.get("sym_idx", 0), sym_last=tok.get("sym_last", 0),
                         verify_pass=tok.get("verify_pass", 0), verify_fail=tok.get("verify_fail", 0),
@@ -474,6 +478,44 @@ async def admissions_among_returns(dut):
     got = sorted(b.ch for b in bench.accepted)
     dut._log.info("%d entries admitted among returns", len(got))
     assert got == channels, f"entries {got}"
+
+
+@cocotb.test()
+async def resets_with_samples(dut):
+    """Sample tokens that carry their channel's reset abort like reset tokens."""
+    bench = await start(dut, 25, ring_size=1, stall=0.2)
+    # Channel 20: reset with a sample in mid-burst, then a clean burst from the same position
+    for tok in bench.burst(20, (0, 0))[:30]:
+        bench.add_slot(tok)
+    bench.add_slot({"ch": 20, "reset_ahead": 1})
+    for tok in bench.burst(20, (0, 0)):
+        bench.add_slot(tok)
+    # Channel 21: responses held, reset with a sample right after the last symbol
+    mark = len(bench.slots)
+    for tok in bench.burst(21, (2, 0)):
+        bench.add_slot(tok)
+    bench.add_slot({"ch": 21, "reset_ahead": 1})
+    release = len(bench.slots) + 3
+    for _ in range(10):
+        bench.add_slot(None)
+    # Channel 22: an idle channel, so only the abort pulse shows
+    bench.add_slot({"ch": 22, "reset_ahead": 1})
+    for _ in range(10):
+        bench.add_slot(None)
+
+    def hold(b):
+        b.mem.hold_b.add(21)
+
+    def free_b(b):
+        b.mem.hold_b.discard(21)
+
+    await bench.run(80000, actions={mark: hold, release: free_b})
+    bench.check_end()
+    got = [(b.ch, b.hdr_off, b.aborted) for b in bench.accepted]
+    dut._log.info("jobs: %s", got)
+    assert (20, 0, False) in got, "channel 20 burst after the reset is not at the rewound position"
+    assert (21, 0, True) in got, "channel 21 job awaiting responses was not aborted"
+    assert bench.aborts == [20, 21, 22]
 
 
 @cocotb.test()

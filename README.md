@@ -209,15 +209,6 @@ meet the same budget when joined (`doc/layout.rst`).
 
 ## Known issues
 
-- A reset of many channels at once under full load drops samples of
-  channels that were not reset. In the slot schedule a sample whose channel
-  has a reset pending holds the FIFO until round robin reaches that channel
-  and its reset token comes back. At 128 channels and 12.8 MS/s evenly
-  spaced, one request for channels 0 to 31 dropped 14 samples of channels
-  41 to 50 and 57 to 60. On the cycle model a reset of 32 channels drops up
-  to 14 samples, 64 channels 40 and 128 channels 91, while 1 or 8 channels
-  drop none. `test_ingress_reset_load` in `dv/tests/ingress` is a strict
-  expected failure until the schedule is fixed.
 - Acquisition still misses more bursts than the 1 % target at ideal
   synchronization plus 0.5 dB: 3.00 % of 1,600 bursts in the default build
   and 1.75 % of 800 in the lean build, against 25.75 % and 35.38 % for the
