@@ -66,8 +66,9 @@ Every register returns to its reset value and every queued or running job is
 lost. The APB port answers from the first cycle after ``i_rst_n`` rises.
 ``o_s_axis_tready`` is low while ``i_rst_n`` is low and for the 128 cycles
 that follow, while the context of every channel is initialized. It then rises
-and stays high while ``CTRL.QUIESCE`` is clear. It never drops for load: a
-sample that finds the intake full is dropped and counted.
+and stays high while ``CTRL.QUIESCE`` is clear. It never drops for load. A
+sample that finds the intake full is dropped and counted, which never happens
+to a stream that keeps to the pacing rule of section Sample intake.
 
 To reset the block while the rest of the system keeps running, first set
 ``CTRL.QUIESCE``. The block then accepts no samples, starts no new AXI
@@ -398,7 +399,9 @@ A channel is reset by a write of 1 to its bit of ``CH_RESET``, and by any
 change of its bit in ``CH_ENABLE``. The reset replaces the channel's context
 with the idle record, releases any profile copy it holds and rewinds a ring
 reservation in progress. It takes effect at one point of the front-end
-pipeline, a few slots after the request. Every job of the channel created
+pipeline, when its token reaches fol_spill. fol_ingress issues that token in
+the first slot after the request that has no sample or carries a sample of
+the channel (section Reset requests). Every job of the channel created
 before that point is aborted wherever it is (waiting for its spill writes,
 pending, queued, being fetched or decoding) and completes once as ABORTED.
 A channel reset applies even when the channel receives no samples. The burst
