@@ -1,6 +1,13 @@
 """Register header against the specification"""
 
-import regmap
+import importlib.util
+from pathlib import Path
+
+# Load this folder's register map by its path, because the unit tests of
+# fol_regs have a module of the same name that pytest may import first
+_spec = importlib.util.spec_from_file_location("top_regmap", Path(__file__).with_name("regmap.py"))
+regmap = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(regmap)
 
 # The profile shadow is one row of seven words in the specification's table
 UNLISTED = {"FOL_REG_PROF_SHADOW"}
