@@ -43,10 +43,14 @@ for the job header. No stage waits on another, on AXI or on software.
 
 Stage order is fol_ingress, fol_acq, fol_sync, fol_fade (``FADE_EN`` only),
 fol_mf and fol_spill. fol_spill hands the token back to fol_ingress, which
-writes the record into the context RAM during the next slot. fol_ingress holds
-back a sample whose channel already has a token in flight, so a stage never
-sees a stale record. The channelizer's round-robin order never triggers the
-hold-off, because a channel's next sample arrives 128 samples later.
+writes the record into the context RAM at the slot edge where it takes the
+token back, ahead of the next pick. fol_ingress holds back a sample whose
+channel already has a sample token in flight, so a stage never sees a stale
+record. A sample may follow its channel's reset token while that token is in
+flight, because it starts from the idle record and no stage keeps
+per-channel state between slots. The channelizer's round-robin order never
+triggers the hold-off, because a channel's next sample arrives 128 samples
+later.
 
 Channel context
 ~~~~~~~~~~~~~~~

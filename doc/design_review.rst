@@ -22,7 +22,8 @@ and slips). The rows D come from a reading of the finished specification
 against the RTL. The rows I belong to the reset schedule of the intake, which
 was changed after a fault found in the built design. The rows I2 to I7 come
 from the review of the first proposed fix, which used aged requests, and were
-answered by the schedule that was built. Each row
+answered by the schedule that was built. The rows I8 on come from a second
+review of the schedule as built. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -772,3 +773,28 @@ listed in the README's known issues.
      - low
      - Assertions in fol_spill and fol_ingress that such a token carries no symbol, verify pass or captured copy. ``c_reset_at_burst_end`` accepts either kind of reset.
      - ``resets_with_samples`` in ``dv/tests/spill``, assertions on in every test
+   * - I8
+     - A group reset under load picks the reset of a live channel only with its next sample or in its round-robin turn, so channel 31 of a ``CH_RESET`` write for channels 0 to 31 at 12.8 MS/s is picked 3,133 cycles after the request. A burst that ended at the request can complete as OK, while the specification promised ABORTED.
+     - high
+     - The guarantee is narrowed to jobs that have not completed when the reset takes effect, with the delay bounded by the pick bounds plus 120 cycles (3,420 cycles with every channel live at 12.8 MS/s). Listed in the README's known issues. No top-level test of a group reset at full load was added.
+     - ``test_ingress_reset_load`` in ``dv/tests/ingress`` checks the pick latency of every reset against the bounds, both builds
+   * - I9
+     - The specification said a reset goes in the first slot with no sample or a sample of the channel. It left out the round-robin wait among pending channels and the wait for the channel's own token, so 123 to 127 of 128 resets at full load were picked later than it said. Nothing measured the latency.
+     - medium
+     - The intake section states the pick rules and bounds of 3,300 cycles with every channel live at 12.8 MS/s, 16,200 under the pacing rule and 2,561 for 128 channels with no samples. The interface's channel reset section refers to them.
+     - ``test_ingress_reset_load``, whose group-reset, restart and quiesce cases check every pick against its bound, both builds
+   * - I10
+     - A request in cycle 0 that merges with a pending bit is served by the pick of cycle 1, while the specification said it waits. The load test and ``reset_tokens`` required a pick two cycles after the request and would fail on it.
+     - low
+     - The specification says such a request is served by that pick. Both checks accept any reset-carrying pick later than the request. They still fail on a missing reset, which was shown on copies of both tests whose record of the picks leaves out the resets of one channel.
+     - ``restart_merged_in_cycle_0`` in ``test_ingress_reset_load`` (requests in cycles 19 and 0, a reset picked in cycle 1), and ``reset_tokens``, both builds
+   * - I11
+     - ``STATUS.IDLE`` can read 1 under quiesce while resets are pending, and a later reset still moves a ring's write position and usage back.
+     - low
+     - Not fixed, because fol_ingress has no part in ``STATUS.IDLE`` and giving it one needs a new port and top-level wiring. The interface states the wait of 2,680 cycles, and the README lists it.
+     - ``resets_under_quiesce`` in ``test_ingress_reset_load`` (write-back of the last of 128 resets), both builds
+   * - I12
+     - The architecture text said a sample waits for any token of its channel and that the record is written during the next slot. The fol_mf and fol_fade section did not say they keep no per-channel state. The test model let a sample behind a reset token capture a profile copy. No check counted samples behind a reset token in flight.
+     - low
+     - Texts corrected, and the test model takes no copy from the idle record. No cover point was added. The existing cover files have none for fol_ingress, fol_spill's is bound in the spill unit tests and at the top level, none of which was shown to reach the case, and ``make coverage`` fails on an unhit point. Instead the restart load cases count such samples by distance and fail without one, and ``restart_group_after_enable`` also fails without one a single slot behind.
+     - ``test_ingress`` and ``test_ingress_reset_load`` (``restart_group_after_enable``, ``restart_all_in_groups``), both builds

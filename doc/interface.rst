@@ -78,6 +78,14 @@ transaction, completes every transaction already started, and sets
 samples that arrived in the meantime were not accepted and bursts in progress
 are lost or flagged, depending on where they were.
 
+``STATUS.IDLE`` does not wait for channel resets. Under quiesce no sample
+carries a reset, so resets go one per slot, and a reset that takes effect
+after ``STATUS.IDLE`` has risen still discards a burst being stored and moves
+its ring's write position and usage back. If you reset channels under
+quiesce before you change ``RING_BASE`` or ``RING_SIZE``, write
+``CH_RESET`` at least 500 cycles after setting ``CTRL.QUIESCE``, so that the
+intake is empty, and then wait 2,680 cycles (section Reset requests).
+
 No port accepts a transfer while the logic behind it is in reset.
 
 The reset is synchronous. While ``i_rst_n`` is low, ``o_s_axis_tready``,
@@ -399,9 +407,9 @@ A channel is reset by a write of 1 to its bit of ``CH_RESET``, and by any
 change of its bit in ``CH_ENABLE``. The reset replaces the channel's context
 with the idle record, releases any profile copy it holds and rewinds a ring
 reservation in progress. It takes effect at one point of the front-end
-pipeline, when its token reaches fol_spill. fol_ingress issues that token in
-the first slot after the request that has no sample or carries a sample of
-the channel (section Reset requests). Every job of the channel created
+pipeline, when its token reaches fol_spill. fol_ingress picks that token by
+the rules of section Reset requests, which also gives the bounds on the
+delay from the request. Every job of the channel created
 before that point is aborted wherever it is (waiting for its spill writes,
 pending, queued, being fetched or decoding) and completes once as ABORTED.
 A channel reset applies even when the channel receives no samples. The burst
@@ -426,10 +434,15 @@ Requests that meet
    * - Case
      - Outcome
    * - A burst ends on the cycle its channel is reset
-     - the burst never completes as anything but ABORTED. If its last
-       symbol was processed before the reset took effect, its job is created
-       and then aborted. Otherwise the reset overtakes the samples still
-       waiting in the intake, the burst is abandoned and no job is created.
+     - the burst gets no completion other than ABORTED, unless its job
+       completes before the reset takes effect at fol_spill. If its last symbol was processed
+       before that point, its job is created and then aborted. Otherwise
+       the reset overtakes the samples still waiting in the intake, the
+       burst is abandoned and no job is created. The reset takes effect up
+       to the pick bound of section Reset requests plus 120 cycles after
+       the request, for example 3,420 cycles for a group reset with every
+       channel live at 12.8 MS/s. A short burst on an idle decoder can
+       complete within that time, and its job then completes normally.
    * - A burst ends on the cycle its channel's profile select is rewritten
      - the burst keeps the profile copy it captured at detection. The new
        select applies from the channel's next detection.

@@ -166,23 +166,64 @@ Reset requests
 ~~~~~~~~~~~~~~
 
 A request on ``i_ch_reset`` sets the channel's bit in a 128-bit pending
-vector. A request raised in cycle 19 of a slot or earlier takes part in the
-pick of cycle 1 of the next slot, and rules 1 and 2 both see that same
-snapshot of the pending vector. A request raised in cycle 0 or 1 waits for the
-following slot. A request for a channel that already has a reset pending is
-merged with it, except one raised in cycle 1 of the slot whose pick clears
-that bit. The bit then stays set, and the channel gets a second reset later.
-In that cycle the pick clears its bit first and the new request then sets it.
+vector, and a request for a channel whose bit is already set is merged with
+it. The pick of cycle 1 uses a snapshot of the vector taken at the end of
+cycle 0, and rules 1 and 2 both see that same snapshot. A request raised in
+cycle 19 of a slot or earlier is therefore in the snapshot of the next slot.
+A request raised in cycle 0 is not, but if it merged into a bit that the
+pick of cycle 1 clears, that pick serves it. Any other request raised in
+cycle 0 or 1 waits for the following slot. In cycle 1 the pick clears its
+bit first and a request of the same cycle then sets it, so a request raised
+in cycle 1 of the slot whose pick clears the bit gives the channel a second
+reset later.
 
-A channel whose sample reaches the head of the FIFO gets its reset in that
-sample's token, so the reset takes no slot of its own. Any other channel,
-silent, disabled or not yet at the head, gets a reset token in the next slot
-that no sample uses, in round-robin order. The reset therefore takes effect
-within the first slot that has no sample or carries a sample of the channel.
-At the full rate of 128 channels one slot in five has no sample. Round-robin
-order starts at the channel after the last one that got a reset token and
-wraps from 127 to 0. After reset it starts at channel 0. Rule 1 does not move
-it.
+A pending reset is picked by the first of these:
+
+- The channel's sample is picked under rule 1. The token carries the reset.
+- Rule 2 reaches the channel in round-robin order. Rule 2 serves one channel
+  per slot without a sample, the first pending channel after the one that
+  last got a reset token that has no token of its own in flight. The order
+  wraps from 127 to 0, starts at channel 0 after reset, and is not moved by
+  rule 1.
+
+A channel whose own token is in flight when its request is seen is skipped
+by rule 2 until that token is written back, up to six slots later (lean:
+five). From then on its next pick of either kind serves the reset. The token
+that carries the reset reaches fol_spill in the fifth slot after it leaves
+fol_ingress (lean: fourth), at most 120 cycles after its pick (lean: 100),
+and is written back at the end of that slot.
+
+The pick latency therefore depends on the traffic. A live channel gets its
+reset with its next sample, and a silent channel waits for its turn among
+the pending channels in the slots that no sample uses. These bounds hold
+from the cycle of the request to the pick:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Traffic
+     - Pick within
+   * - Every channel sends at 100 kS/s in channel order (12.8 MS/s, one
+       sample every 25 cycles). The channel's next sample comes within one
+       frame of 3,200 cycles and waits at most one slot in the FIFO.
+     - 3,300 cycles
+   * - Any stream within the pacing rule and any set of requests. A stretch
+       of 16,000 cycles holds at least 128 slots without a sample, enough
+       for rule 2 to reach every pending channel once, after a wait of up to
+       21 cycles for the snapshot and 120 for the channel's own token.
+     - 16,200 cycles
+   * - No sample arrives (``CTRL.QUIESCE`` set, or every channel silent),
+       the FIFO is empty and no token of a requested channel is in flight.
+       Every slot serves one pending channel, so r channels requested
+       together are all picked within 21 + 20·(r − 1) cycles.
+     - 2,561 cycles for 128 channels
+
+At 12.8 MS/s one slot in five has no sample. A group reset of live channels
+is therefore served mostly by their samples, so the last channel of the
+group gets its reset up to a frame after the request. Under quiesce the last
+of 128 resets is written back up to 2,680 cycles after the request (lean:
+2,660).
 
 Because a sample token applies its reset before its sample, and a sample
 behind a reset token in flight starts from the idle record, a reset always

@@ -16,6 +16,11 @@ fol_fade exists only in the default build (``FADE_EN = 1``). Without it,
 fol_mf takes fol_sync's token directly, and nothing in fol_mf reads the fade
 slice.
 
+Neither unit keeps any per-channel state between slots. Everything a channel
+carries from one slot to the next is in its record, so a sample token that
+follows its channel's reset token in flight and starts from the idle record
+is handled exactly as the first sample after that reset.
+
 The notation is that of the acquisition and synchronization section:
 integers throughout, ``>>`` an arithmetic right shift (rounding toward minus
 infinity), ``sat_n(v)`` a clamp to the n-bit two's-complement range and

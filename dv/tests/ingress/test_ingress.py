@@ -140,7 +140,7 @@ def downstream(tok, rng_seed):
     common = COMMON.unpack(REC.get(tok["rec"], "common"))
     common["seq"] = (common["seq"] + 1) & 0xFFFF
     # Take a profile copy now and then and give it back later, never from the idle record
-    if not common["hold"] and not tok.get("reset_ahead") and rng.random() < 0.3:
+    if not common["hold"] and tok["rec"] and not tok.get("reset_ahead") and rng.random() < 0.3:
         common["hold"] = 1
         common["prof_idx"] = rng.randrange(8)
         common["prof_copy"] = rng.randrange(2)
@@ -395,9 +395,10 @@ async def reset_tokens(dut):
     dut._log.info("stats: %s", bench.stats)
     assert bench.stats["resets"] > 50, "too few reset tokens"
     assert bench.stats["samples"] > 100, "too few sample tokens"
-    # The pick of a token is made 18 cycles before its edge, and sees requests from 2 cycles earlier
+    # The pick of a token is made 18 cycles before its edge. A request merged into a set bit in cycle 0 is
+    # served by the pick of cycle 1, so any later pick that carries a reset serves it.
     for ch, cycle in requested.items():
-        served = [edge for edge in bench.reset_edges.get(ch, []) if edge - (SLOT - 2) >= cycle + 2]
+        served = [edge for edge in bench.reset_edges.get(ch, []) if edge - (SLOT - 2) > cycle]
         assert served, f"channel {ch}: request of cycle {cycle} never served"
 
 

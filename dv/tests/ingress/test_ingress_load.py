@@ -16,6 +16,13 @@ FRAME_CYCLES = NUM_CH * SAMPLE_CYCLES
 SEEN_AFTER = 2
 # The pick of a token is made in cycle 1 of its slot, 18 cycles before the edge
 PICK_BEFORE_EDGE = SLOT - 2
+# Reset pick latency bounds of the intake specification (Reset requests), in
+# cycles from the request: every channel live at 12.8 MS/s in channel order,
+# and any stream within the pacing rule
+LATENCY_LIVE = 3_300
+LATENCY_PACED = 16_200
+# Write-back of the last of 128 resets requested under quiesce, in cycles from the request, by front-end stages
+QUIESCE_WRITE_BACK = {5: 2_680, 4: 2_660}
 
 
 def carries_reset(tok):
@@ -35,6 +42,9 @@ class LoadWatch:
         self.issued = {ch: [] for ch in range(NUM_CH)}
         self.dropped = []
         self.requests = []
+        self.worst_latency = 0
+        # Sample tokens picked while a reset token of their channel is in flight, by distance in slots
+        self.behind = {}
         check_token = bench.check_token
         check_events = bench.check_events
 
@@ -67,18 +77,40 @@ class LoadWatch:
             # The last few samples may still sit in the FIFO when the run ends
             assert len(want) - len(got) <= 1, f"{label}: channel {ch} issued {len(got)} of {len(want)} samples"
 
-    def check_resets(self, label):
+    def check_resets(self, label, bound):
         for cycle, mask in self.requests:
             for ch in range(NUM_CH):
                 if not (mask >> ch) & 1:
                     continue
-                later = [(edge, tok) for edge, tok in self.issued[ch] if edge - PICK_BEFORE_EDGE >= cycle + SEEN_AFTER]
-                resets = [edge for edge, tok in later if carries_reset(tok)]
+                # A request merged into a set bit in cycle 0 is served by the pick of cycle 1
+                resets = [edge for edge, tok in self.issued[ch]
+                          if carries_reset(tok) and edge - PICK_BEFORE_EDGE > cycle]
                 assert resets, f"{label}: channel {ch} got no reset for the request of cycle {cycle}"
                 first = resets[0]
-                early = [edge for edge, tok in later if carries_sample(tok) and edge < first]
+                latency = first - PICK_BEFORE_EDGE - cycle
+                self.worst_latency = max(self.worst_latency, latency)
+                assert latency <= bound, (f"{label}: channel {ch} reset picked {latency} cycles after the request "
+                                          f"of cycle {cycle}, bound {bound}")
+                early = [edge for edge, tok in self.issued[ch]
+                         if carries_sample(tok) and edge - PICK_BEFORE_EDGE >= cycle + SEEN_AFTER and edge < first]
                 assert not early, (f"{label}: channel {ch} issued a sample at cycle {early[0]} ahead of its "
                                    f"reset at cycle {first} (request in cycle {cycle})")
+        self.bench.dut._log.info("%s: worst reset pick latency %d cycles, bound %d", label, self.worst_latency, bound)
+
+    def count_behind(self, label):
+        """Count samples picked while their channel's reset token is still in flight."""
+        flight = self.bench.fe_stages * SLOT
+        for ch in range(NUM_CH):
+            reset_edges = [edge for edge, tok in self.issued[ch] if tok["is_reset"]]
+            for edge, tok in self.issued[ch]:
+                if tok["is_reset"]:
+                    continue
+                distances = [edge - reset_edge for reset_edge in reset_edges if 0 < edge - reset_edge <= flight]
+                if distances:
+                    slots = min(distances) // SLOT
+                    self.behind[slots] = self.behind.get(slots, 0) + 1
+        self.bench.dut._log.info("%s: samples behind a reset token in flight, by slots: %s", label,
+                                 dict(sorted(self.behind.items())))
 
 
 def even_stream(rng, watch, phase):
@@ -124,7 +156,7 @@ async def reset_group_under_load(dut, mask, seed):
     label = f"{bin(mask).count('1')} channels"
     dut._log.info("%s: %s", label, bench.stats)
     watch.check_drops(mask, label)
-    watch.check_resets(label)
+    watch.check_resets(label, LATENCY_LIVE)
     watch.check_samples(label)
 
 
@@ -152,7 +184,8 @@ async def reset_upper_half_under_load(dut):
     await reset_group_under_load(dut, ((1 << 64) - 1) << 64, 34)
 
 
-async def restart_group(dut, mask, seed, group):
+async def restart_group(dut, mask, seed, group, closest=None, lengths=(0, 450, 2000, 3300, 5400, 7600), phase=0,
+                        behind=True):
     """Disable a group with its reset requests, keep it silent, then enable it again.
 
     Each change of an enable bit raises the channel's reset request, as fol_regs
@@ -167,8 +200,8 @@ async def restart_group(dut, mask, seed, group):
     first = SWEEP + 9
     # Silences of the group, as (start, length)
     windows = []
-    begin = SWEEP + FRAME_CYCLES
-    for length in (0, 450, 2000, 3300, 5400, 7600):
+    begin = SWEEP + FRAME_CYCLES + phase
+    for length in lengths:
         windows.append((begin, length))
         begin += length + 2 * FRAME_CYCLES
     end = begin + FRAME_CYCLES
@@ -202,20 +235,69 @@ async def restart_group(dut, mask, seed, group):
     label = f"restart of {bin(mask).count('1')} channels in groups of {group}"
     dut._log.info("%s: %s", label, bench.stats)
     watch.check_drops(0, label)
-    watch.check_resets(label)
+    watch.check_resets(label, LATENCY_PACED)
     watch.check_samples(label)
+    watch.count_behind(label)
+    if behind:
+        assert watch.behind, f"{label}: no sample followed its channel's reset token in flight"
+    if closest is not None:
+        assert min(watch.behind) <= closest, f"{label}: no sample within {closest} slots of its reset token"
+    return watch
 
 
 @cocotb.test()
 async def restart_group_after_enable(dut):
     """Channels 0 to 63 disabled and enabled again at 12.8 MS/s, evenly spaced."""
-    await restart_group(dut, (1 << 64) - 1, 35, 1)
+    await restart_group(dut, (1 << 64) - 1, 35, 1, closest=1)
 
 
 @cocotb.test()
 async def restart_all_in_groups(dut):
     """Every channel disabled and enabled again, samples in groups of 16."""
     await restart_group(dut, (1 << NUM_CH) - 1, 36, 16)
+
+
+@cocotb.test()
+async def resets_under_quiesce(dut):
+    """Every channel reset under quiesce, so that the resets go one per slot with no sample to carry them."""
+    bench = await start(dut, 37, 100_000)
+    rng = random.Random(37)
+    watch = LoadWatch(bench)
+    stream = even_stream(rng, watch, phase=3)
+    quiesce = SWEEP + FRAME_CYCLES
+    # Request in cycle 0 of a slot, the latest that misses the next pick
+    request = quiesce + 25 * SLOT
+    end = request + 3 * FRAME_CYCLES
+
+    def traffic(cycle):
+        if cycle == quiesce:
+            bench.cfg["quiesce"] = 1
+            dut._log.info("cycle %d: quiesce", cycle)
+        if cycle == request:
+            watch.requests.append((cycle, (1 << NUM_CH) - 1))
+            dut._log.info("cycle %d: reset request for every channel", cycle)
+            return None, (1 << NUM_CH) - 1
+        return (stream(cycle) if cycle < quiesce else None), 0
+
+    await bench.run(end, traffic)
+    label = "128 channels under quiesce"
+    watch.check_resets(label, LATENCY_PACED)
+    last_pick = max(edge for ch in range(NUM_CH) for edge, tok in watch.issued[ch] if tok["is_reset"])
+    write_back = last_pick + bench.fe_stages * SLOT - request
+    dut._log.info("%s: last reset written back %d cycles after the request", label, write_back)
+    bound = QUIESCE_WRITE_BACK[bench.fe_stages]
+    assert write_back <= bound, f"{label}: last reset written back after {write_back} cycles, bound {bound}"
+
+
+@cocotb.test()
+async def restart_merged_in_cycle_0(dut):
+    """Every channel disabled in cycle 19 and enabled in cycle 0, so the pick of cycle 1 serves both requests."""
+    watch = await restart_group(dut, (1 << NUM_CH) - 1, 38, 1, lengths=(0,), phase=SLOT - 1, behind=False)
+    on = watch.requests[1][0]
+    served = [ch for ch in range(NUM_CH)
+              for edge, tok in watch.issued[ch] if carries_reset(tok) and edge - PICK_BEFORE_EDGE == on + 1]
+    dut._log.info("request of cycle %d merged and served in cycle %d for channel %s", on, on + 1, served)
+    assert served, f"no reset picked in cycle {on + 1}, the cycle after the merged request"
 
 
 def scheduled_stream(rng, watch, cycles):
@@ -297,7 +379,8 @@ def test_ingress_reset_load(fe_stages):
         build_name=f"ingress/fe{fe_stages}",
         parameters={"FE_STAGES": fe_stages},
         testcase=["reset_32_under_load", "reset_64_under_load", "reset_128_under_load",
-                  "reset_upper_half_under_load", "restart_group_after_enable", "restart_all_in_groups"],
+                  "reset_upper_half_under_load", "restart_group_after_enable", "restart_all_in_groups",
+                  "restart_merged_in_cycle_0", "resets_under_quiesce"],
     )
 
 

@@ -504,6 +504,20 @@ acquisition known issue below.
   `CNT_PEND_DROP` shows it (Interface, Channel reset). Guaranteeing the
   completion would need a second pending slot per channel or holding the
   entry back, which fol_spill does not do.
+- A channel reset takes effect when its token reaches fol_spill, up to 3,420
+  cycles after the request for a group reset with every channel live at
+  12.8 MS/s, and up to 16,320 cycles under the pacing rule alone (Interface,
+  Reset requests). A burst that ends at the request and whose job completes
+  within that time, which a K = 64 burst on an idle decoder can (estimated at
+  1,600 to 2,000 cycles, not run), completes normally instead of as ABORTED.
+  The ingress load tests check the pick bounds, and no top-level test runs a
+  group reset at full load with a burst ending at the request.
+- `STATUS.IDLE` does not wait for channel resets. Under quiesce the last of
+  128 resets is written back up to 2,680 cycles after the request, and a
+  later reset still moves its ring's write position and usage back, so you
+  must wait that long before changing `RING_BASE` or `RING_SIZE` (Interface,
+  Reset, quiesce and idle). fol_ingress has no part in `STATUS.IDLE`, and
+  giving it one needs a new port and its wiring in fol_top.
 - `make test` took 3,692 s of CPU time and 2,825 s of wall time on 4
   workers, on the 8-core machine at a load of 16 to 34, and `make mutants`
   took 4,053 s of CPU time. From the CPU times of its targets, the whole
