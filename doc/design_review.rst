@@ -751,7 +751,7 @@ listed in the README's known issues.
    * - I3
      - Aged requests delay the reset of a silent channel by 3,217 to 6,424 cycles, so a job that ends as the channel is reset can complete as OK.
      - high
-     - No ageing. A reset goes in the first slot after the request that has no sample or carries a sample of the channel. The latency of an isolated request is as before, and the interface specification states the rule.
+     - No ageing. A reset goes in the first slot after the request that has no sample or carries a sample of the channel. The latency of an isolated request is as before, and the interface specification states the rule. That rule left out two waits, which row I9 corrects.
      - ``channel_reset_in_burst`` and ``channel_reset_in_decoder`` in ``dv/tests/top`` (both builds)
    * - I4
      - Counting reset-carrying samples toward the reset-token bound of ``reset_tokens`` would ease the test, and requests near its end were never checked.
