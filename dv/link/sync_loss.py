@@ -49,9 +49,11 @@ def main():
                         help="take this Eb/N0 as the ideal-sync result of a build (of every build without BUILD=)")
     parser.add_argument("--max-freq", type=float, default=common.ACQ_FREQ_RANGE,
                         help="carrier offsets are drawn within plus and minus this, in cycles per symbol")
-    parser.add_argument("--miss-bursts", type=int, default=MISS_BURSTS, help="bursts for the missed-burst rate")
+    parser.add_argument("--miss-bursts", type=int, default=MISS_BURSTS,
+                        help="bursts for the missed-burst rate (0 skips that check, which then fails the run)")
     parser.add_argument("--span", type=float, default=3.0,
                         help="the sweep stops this many dB above the ideal result")
+    parser.add_argument("--max-points", type=int, default=16, help="Eb/N0 points per sweep at most")
     parser.add_argument("--min-bursts", type=int, default=0, help="bursts per point at least")
     parser.add_argument("--max-bursts", type=int, default=1_000_000, help="bursts per point at most")
     args = parser.parse_args()
@@ -91,13 +93,18 @@ def main():
                         fade_en=build == "default", max_freq=args.max_freq)
 
             # Count missed bursts where the loss would just meet its target
-            failures += missed_burst_check(runner, label, base, round(ideal[build] + TARGET_DB, 2), build, chunk,
-                                           args.miss_bursts)
+            if args.miss_bursts > 0:
+                failures += missed_burst_check(runner, label, base, round(ideal[build] + TARGET_DB, 2), build,
+                                               chunk, args.miss_bursts)
+            else:
+                print(f"SKIP {label}: missed-burst check not run (--miss-bursts 0)", flush=True)
+                failures.append(f"{label}: missed-burst check not run")
 
             # Sweep for the crossing, up to span above the ideal result
             start = round(ideal[build] + 0.1, 1) if args.start is None else args.start
             points, found = common.sweep(runner, base, [build], start, args.step, chunk, args.min_bursts,
-                                         args.max_bursts, max_ebn0=ideal[build] + args.span)
+                                         args.max_bursts, max_points=args.max_points,
+                                         max_ebn0=ideal[build] + args.span)
             failures += common.check_points(points, build, f"{build} sync")
             failures += loss_check(label, points, build, found[build], ideal[build], args.span)
             print(f"  elapsed {common.elapsed(runner)}", flush=True)
