@@ -211,11 +211,12 @@ cover points in `dv/sva/*_cov.sv`.
 | Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing. fol_regs met setup (+102.1 ps) and hold (+26.6 ps) after global routing, and its detailed routing was stopped for memory. A third fol_siso run reached +145.5 ps after global routing again and was stopped at 80 % of the third detailed-routing pass with 1,413 violations left. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
-| Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | on the two-stage acquisition, more than 0.5 dB in both builds: at ideal synchronization plus 0.5 dB the bit error rate over 2,000 bursts is 9.0e-3 in the default build (57 of 1,951 detected bursts slipped) and 5.0e-3 in the lean build (36 of 1,919 slipped). The sweep above that point was stopped for time, so the loss is not bracketed, missed | `make link-sync` |
-| Same, K = 64, on the two-stage acquisition | at most 0.5 dB | more than 1.75 dB in the default build (BER 5.5e-4 at 9.05 dB against 7.30 dB with ideal synchronization, 14 of 4,608 bursts missed and 6 of 4,594 detected bursts slipped there), the sweep stopped for time, missed. The lean build and the missed-burst check at ideal synchronization plus 0.5 dB were not run | `make link-sync LINK_ARGS="--k 64"` |
+| Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | on the two-stage acquisition, not bracketed and far above the target in both builds, missed. The bit error rate levels off at 3.1e-3 at 5.30 dB in the default build and at 2.3e-3 at 5.20 and 5.45 dB in the lean build, 1.30 and 1.49 dB above ideal synchronization (4.00 and 3.96 dB), while 0.7 % and 0.5 % of the detected bursts slip and 1.2 % of the bursts are missed there. At ideal synchronization plus 0.5 dB it is 9.0e-3 and 5.0e-3 over 2,000 bursts. The sweep was stopped for time | `make link-sync` |
+| Same, K = 64, on the two-stage acquisition | at most 0.5 dB | not bracketed, missed. The bit error rate is still 3.0e-4 at 9.65 dB in the default build and 1.9e-4 at 9.85 dB in the lean build, 2.35 and 2.54 dB above ideal synchronization (7.30 and 7.31 dB). There 9.0e-4 and 4.4e-4 of the detected bursts slip and 0.3 % and 0.2 % of the bursts are missed. The sweep was stopped for time | `make link-sync LINK_ARGS="--k 64"` |
+| Missed bursts at ideal synchronization plus 0.5 dB, K = 64, 2,016 bursts | at most 1 % | default build 0.64 % (13 at 7.80 dB), lean build 0.74 % (15 at 7.81 dB), met | `make link-sync LINK_ARGS="--k 64"` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | on the two-stage acquisition, default build 2.45 % (49 at 4.50 dB, ideal synchronization at 4.00 dB), lean build 4.05 % (81 at 4.46 dB, ideal at 3.96 dB), missed. The earlier rules missed 28.4 % and 35.3 % | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
-| Slips of detected bursts at the same point | at most 1e-4 | 2.4e-2 in the default build, 2.7e-2 in the lean build, missed | `make link-acq-paired` |
+| Slips of detected bursts at ideal synchronization plus 0.5 dB | at most 1e-4 | K = 1,024: 2.9e-2 in the default build (57 of 1,951) and 1.9e-2 in the lean build (36 of 1,919). K = 64: 2.1e-2 (43 of 2,003) and 1.8e-2 (37 of 2,001). Missed | `make link-sync` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
@@ -262,15 +263,19 @@ acquisition known issue below.
 
 ## Known issues
 
-- Acquisition still misses more bursts than the 1 % target at ideal
-  synchronization plus 0.5 dB: 3.00 % of 1,600 bursts in the default build
-  and 1.75 % of 800 in the lean build, against 25.75 % and 35.38 % for the
-  earlier rules on the same bursts (`make link-acq-paired`). The paired runs
-  are shorter than 2,000 bursts for time. The `make link-sync` rows above
-  were measured on the earlier rules.
-- 2.4 % of the detected bursts in the default build and 2.7 % in the lean
-  build slip, against a target of at most 1e-4. In a side check on the
-  model most whole-burst slips began as timing slips of the strobe, 100 to
+- Acquisition misses more bursts than the 1 % target at K = 1,024: at
+  ideal synchronization plus 0.5 dB `make link-sync` misses 2.45 % of 2,000
+  bursts in the default build and 4.05 % in the lean build, against 28.4 %
+  and 35.3 % for the earlier rules. At K = 64 it meets the target (0.64 %
+  and 0.74 % of 2,016 bursts). The paired runs of `make link-acq-paired`
+  (3.00 % of 1,600 and 1.75 % of 800 bursts) are shorter for time and
+  predate the floor and level rules. The two-stage acquisition is the
+  second design aimed at this target, after the changes of the earlier
+  rules, so the miss is listed with its best figures.
+- At ideal synchronization plus 0.5 dB 2.9 % of the detected K = 1,024
+  bursts slip in the default build and 1.9 % in the lean build (2.1 % and
+  1.8 % at K = 64), against a target of at most 1e-4 (`make link-sync`).
+  In a side check on the model most whole-burst slips began as timing slips of the strobe, 100 to
   400 symbols into the data, because the timing integrator only adds a
   random walk. A first-order timing loop with a weight on the pilot carrier
   terms removed the timing slips and most whole-burst slips, but bursts
@@ -378,27 +383,20 @@ acquisition known issue below.
   alarm, minimum guard and Clarke fading tests was changed for the new
   verification: a false alarm now keeps three lead symbols instead of all
   but the last eight, and the fading case uses seed 42, because on seed 41
-  the faded lead of the fd·T = 0.01 burst fails verification. Coverage of
-  the front-end units was measured on their unit tests and
-  `test_frontend.py`, not on a whole `make test`.
-- The synchronization loss misses its target by far. Its sweep was stopped
-  for time with the bit error rate still well above 1e-4, at 1.9e-3 at
-  5.70 dB in the default build and 1.7e-3 at 5.65 dB in the lean build,
-  against 3.98 and 4.04 dB with ideal synchronization. The bit errors fell
-  only slowly with Eb/N0 while the missed bursts stayed between 11 % and
-  26 %, which points at whole bursts lost to carrier slips on top of the
-  acquisition misses. Those K = 1,024 figures are from the earlier
-  acquisition rules. On the two-stage acquisition only the default build at
-  K = 64 was run, and its sweep was stopped at 9.05 dB with a bit error rate
-  of 5.5e-4, more than 1.75 dB above ideal synchronization. There every
-  detected burst that failed decoded with ideal synchronization (6 of 4,594
-  detected bursts), so the slips of the loops are the main cause, beside
-  14 missed bursts. At K = 1,024 on the two-stage acquisition, `make
-  link-sync` misses 2.45 % of 2,000 bursts in the default build and 4.05 %
-  in the lean build at ideal synchronization plus 0.5 dB, and 2.9 % and
-  1.9 % of the detected bursts slip there, with bit error rates of 9.0e-3
-  and 5.0e-3. Its sweep was stopped for time, and K = 64 in the lean build
-  was not run.
+  the faded lead of the fd·T = 0.01 burst fails verification.
+- The synchronization loss misses its target by far, and `make link-sync`
+  cannot bracket BER 1e-4 on the present loops. At K = 1,024 the bit error
+  rate levels off near 3e-3 in the default build and 2.3e-3 in the lean
+  build from about 1 dB above ideal synchronization, because slipped and
+  missed bursts, not noise, make most of the errors there (0.5 to 0.7 % of
+  the detected bursts slip and 1.2 % of the bursts are missed at the top
+  of the sweep). At K = 64 it falls slowly, to 3.0e-4 at 9.65 dB in the
+  default build and 1.9e-4 at 9.85 dB in the lean build, 2.35 and 2.54 dB
+  above ideal synchronization. There every detected burst that failed
+  decoded with ideal synchronization, so the slips of the loops are the
+  main cause, beside 0.2 to 0.3 % missed bursts. The sweeps were stopped
+  for time before their span of 5 dB. The two loop schedules tried against
+  the slips are described in the bullet on slips above.
 - In Clarke fading at fd·T 0.001 the default build is not clearly better
   than the lean build. With its recommended setting it lost 74 of 400
   bursts against 76, a difference of 0.005 where 0.055 counts as clear
