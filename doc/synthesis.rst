@@ -313,8 +313,9 @@ held 173,568 bits in macros and 6,544 bits in flops.
 Standard-cell area
 ~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on both builds of the present RTL, which passed in
-both. Areas are in µm² from the cell footprints. Macro area is the macros'
+Measured by ``make synth`` on both builds, which passed in both, on the RTL
+before the intake reset schedule (one more token bit in every front-end stage
+and the reset bookkeeping of fol_ingress) and the removal of ``PREAMBLE``. Areas are in µm² from the cell footprints. Macro area is the macros'
 own footprint and is the same in both builds.
 
 .. list-table::
@@ -422,7 +423,7 @@ runs of the flow (see Area before and after the area review).
 Setup timing at 320 MHz
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on both builds of the present RTL at the slow
+Measured by ``make synth`` on both builds of the same RTL at the slow
 corner (SS, 0.63 V, 100 °C). Slack is the worst over every endpoint in the
 unit.
 
@@ -518,7 +519,7 @@ Area before and after the area review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 This table is the record of the area review below and does not give the
-present RTL, which the tables above give. It was measured by
+RTL of the tables above. It was measured by
 ``make synth-unit`` on each unit, on the RTL before the RAM mapping of the
 inventory above and the changes of the area review, and on the RTL right
 after them. Cell counts and areas are of standard cells, and macro area is
@@ -630,8 +631,8 @@ Front-end budget
 
 The four front-end units (fol_acq, fol_sync, fol_fade and fol_mf) must
 together stay within 111,993 cells in ``make synth``, and each must meet
-320 MHz at the slow corner. In ``make synth`` of the present RTL (default
-build) they take 110,872 cells, 1,121 within the budget, and every unit
+320 MHz at the slow corner. In ``make synth`` of the RTL before the intake
+reset schedule (default build) they take 110,872 cells, 1,121 within the budget, and every unit
 meets 320 MHz.
 
 .. list-table::
