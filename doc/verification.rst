@@ -260,10 +260,13 @@ tests. Both sides passed 19 and had the strict expected failure of
 The sample holds more top-level cases than the suite, where the saving is
 largest, so the ratio of 2.06 is not applied to the whole suite.
 
-The CPU time of each CI target on the present revision gives the estimate
-below for ``.ci/run`` on a machine with two free cores (``JOBS=2``). The
-parallel targets are assumed to keep both cores busy. ``make formal`` is
-counted at its longest task (271 s), which is longer than half its CPU time.
+The CPU time of each CI target on an earlier revision gives the estimate
+below for ``.ci/run`` on a machine with two free cores (``JOBS=2``). Since
+that revision ``make formal`` gained the inner state-metric range, 38 tasks
+that took 824 s of task time in a clean-clone run at a load of about 15, and
+``make test`` gained the intake load and register-map tests, so the table
+counts ``make formal`` at 7 minutes and the whole run at 80 to 90 minutes. The
+parallel targets are assumed to keep both cores busy.
 ``.ci/run`` was not run on two cores, so the total is an estimate only.
 CPU time measured under load can be higher than on an idle machine, and a
 slower CI machine takes longer.
@@ -281,9 +284,9 @@ slower CI machine takes longer.
    * - ``make lint``, ``make elab`` and ``make ram-report``
      - 46 s
      - 1 min
-   * - ``make formal``
-     - 452 s
-     - 5 min
+   * - ``make formal``, 38 tasks
+     - 824 s
+     - 7 min
    * - ``make test`` beside ``make synth-lean``
      - 3,692 s and 242 s
      - 33 min
@@ -294,8 +297,8 @@ slower CI machine takes longer.
      - 4 s
      - under 1 min
    * - Whole ``.ci/run``
-     - 8,513 s
-     - about 75 to 80 min
+     - 8,885 s
+     - about 80 to 90 min
 
 Load test
 ---------

@@ -100,47 +100,17 @@ make ci PYTHON=build/venv/bin/python
 | `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line and branch figures per unit for both builds, the top-level port bits that toggle and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
-On the last full run of `.ci/run` on a clean clone with an empty HOME (85
-minutes on 8 cores that were also running a unit layout and other jobs, at
-a load of 20 to 40), lint and elab passed for both builds, `make ram-report`
-passed, `make formal` passed 18 of 18 tasks, `make test` passed 243 tests
-with 9 strict expected failures in 3,722 s, `make synth-lean` passed with
-180,658 cells, `make mutants` closed all 262 rows of the table in 802 s on
-8 workers (229 killed, 31 proved equivalent, 2 waived) and `make coverage`
-passed. Since that run the mutant proofs cut every RAM wrapper to read
-data that is free in every cycle and inputs that are compared
-(`doc/verification.rst`, Equivalence proofs). After that change
-`make mutants JOBS=3` closed all 262 rows again in 1,694 s (229 killed, 31
-proved equivalent, 2 waived), and `equiv.py` passed its 31 proofs. The
-top-level testbench, its runner and the register-map check changed too
-(`doc/verification.rst`, Top-level testbench), and after that every
-top-level test and the `ci` load case were run again on their own, not in a
-whole `.ci/run`.
-
-Since that run, toggle coverage is counted on the top-level ports only, the
-bus monitors of the top-level testbench check a waiting request only when it
-changes, the pytest workers take the tests one at a time with the longest
-first, and the testbench builds share the Verilator runtime through ccache.
-On the present revision the targets below were run from an empty build
-folder and ccache on the 8-core machine while other jobs held it at a load
-of 11 to 34. Each ran on its own, except the last two rows, which ran
-together. CPU time is user and system time of the target, with its builds,
-simulations and solvers.
-
-| Target | Result | Wall time | CPU time |
-|---|---|---|---|
-| `make test JOBS=4` | 243 passed, 9 strict expected failures, none skipped | 2,825 s | 3,692 s |
-| `make coverage` | passed, with the coverage figures of the measured results below | 5 s | 4 s |
-| `make mutants JOBS=4` | all 262 rows closed (229 killed, 31 proved equivalent, 2 waived) | 1,282 s | 4,053 s |
-| `make formal JOBS=4` | 18 of 18 tasks passed | 346 s | 452 s |
-| `make lint`, `make elab`, `make ram-report` | passed | 69 s | 46 s |
-| `make synth-lean` | passed, 180,658 cells | 239 s | 242 s |
-
-The four workers of `make test` got 1.3 cores on average, so its wall time
-shows the load more than the suite. The same 20 tests, run at the same time
-on two workers each on this revision and on the revision before these
-changes, took 576 s and 1,187 s of CPU time (verification document, section
-Run time).
+On the last full run of `.ci/run` on a clean clone with an empty HOME (31
+minutes on 8 cores that were also running a second CI run and link
+measurements, at a load of 15 to 33), lint and elab passed for both builds,
+`make ram-report` passed, `make formal` passed 38 of 38 tasks, `make test`
+passed 248 tests with 9 strict expected failures in 820 s, `make synth-lean`
+passed with 182,230 cells, `make mutants` closed all 262 rows of the table
+in 526 s on 8 workers (229 killed, 31 proved equivalent, 2 waived) and
+`make coverage` passed. Commits after that run change only the README and
+the synthesis and verification documents. The CPU time of each target, measured on an earlier
+revision, and an estimate for a machine with two cores are in the
+verification document, section Run time.
 
 These targets run outside CI:
 
@@ -516,11 +486,9 @@ acquisition known issue below.
   must wait that long before changing `RING_BASE` or `RING_SIZE` (Interface,
   Reset, quiesce and idle). fol_ingress has no part in `STATUS.IDLE`, and
   giving it one needs a new port and its wiring in fol_top.
-- `make test` took 3,692 s of CPU time and 2,825 s of wall time on 4
-  workers, on the 8-core machine at a load of 16 to 34, and `make mutants`
-  took 4,053 s of CPU time. From the CPU times of its targets, the whole
-  `.ci/run` on a machine with two free cores is estimated at about 75 to 80
-  minutes, inside the 120 minutes that CI allows but far above the half
-  hour aimed at. This is an estimate, because `.ci/run` was not run on two
-  cores and the whole `.ci/run` was not timed again after the changes above
-  (verification document, section Run time).
+- On a machine with two free cores the whole `.ci/run` is estimated at 80
+  to 90 minutes, inside the 120 minutes that CI allows but far above the
+  half hour aimed at. The estimate adds half the CPU time of each target
+  (verification document, section Run time) and `make formal`, which took
+  824 s of task time in a clean-clone run at a load of about 15. It was not
+  run on two cores.
