@@ -313,9 +313,8 @@ held 173,568 bits in macros and 6,544 bits in flops.
 Standard-cell area
 ~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on both builds, which passed in both, on the RTL
-before the intake reset schedule (one more token bit in every front-end stage
-and the reset bookkeeping of fol_ingress) and the removal of ``PREAMBLE``. Areas are in µm² from the cell footprints. Macro area is the macros'
+Measured by ``make synth`` on both builds of the present RTL, which passed
+in both. Areas are in µm² from the cell footprints. Macro area is the macros'
 own footprint and is the same in both builds.
 
 .. list-table::
@@ -329,53 +328,53 @@ own footprint and is the same in both builds.
      - Cells, lean
      - Cell area, lean (µm²)
    * - fol_acq
-     - 34,084
-     - 4,186.1
+     - 33,786
+     - 4,150.8
      - 0
-     - 34,084
-     - 4,186.1
+     - 33,786
+     - 4,150.8
    * - fol_sync
-     - 20,674
-     - 2,512.7
+     - 20,689
+     - 2,518.1
      - 0
-     - 20,674
-     - 2,512.7
+     - 20,689
+     - 2,518.1
    * - fol_fade
-     - 24,281
-     - 2,981.2
+     - 24,135
+     - 2,950.1
      - 0
      - absent
      - absent
    * - fol_mf
-     - 31,833
-     - 3,877.5
+     - 31,525
+     - 3,843.4
      - 0
-     - 31,833
-     - 3,877.5
+     - 31,525
+     - 3,843.4
    * - fol_ingress
-     - 12,306
-     - 1,407.4
+     - 13,587
+     - 1,589.3
      - 6,224.4
-     - 12,066
-     - 1,373.5
+     - 13,580
+     - 1,588.8
    * - fol_spill
-     - 24,619
-     - 3,136.8
+     - 24,590
+     - 3,127.3
      - 1,530.0
-     - 24,787
-     - 3,149.5
+     - 24,514
+     - 3,121.1
    * - fol_jobq
-     - 11,171
-     - 1,508.5
+     - 11,157
+     - 1,502.7
      - 1,692.4
-     - 11,122
-     - 1,501.3
+     - 11,167
+     - 1,514.8
    * - fol_siso
-     - 37,679
-     - 4,677.1
+     - 37,803
+     - 4,701.4
      - 817.2
-     - 36,183
-     - 4,507.2
+     - 36,319
+     - 4,531.4
    * - fol_ilv
      - 29,806
      - 3,877.7
@@ -389,11 +388,11 @@ own footprint and is the same in both builds.
      - 2,702
      - 396.0
    * - fol_regs
-     - 33,340
-     - 4,252.6
+     - 33,315
+     - 4,232.7
      - 0
-     - 33,405
-     - 4,249.1
+     - 33,127
+     - 4,221.0
    * - fol_axi_wr_arb
      - 318
      - 28.6
@@ -407,23 +406,23 @@ own footprint and is the same in both builds.
      - 33
      - 2.4
    * - Total
-     - 262,846
-     - 32,844.7
+     - 263,446
+     - 32,920.7
      - 11,183.2
-     - 237,013
-     - 29,661.8
+     - 237,566
+     - 29,794.1
 
 The lean build leaves out ``fol_fade`` and the max* table, which saves
-3,182.9 µm² of standard cells. Of that, 1,496 cells (169.9 µm²) are the
-max* table in fol_siso. fol_ingress keeps one token stage fewer in the lean
-build. fol_spill and fol_jobq differ by 168 and 49 cells between the builds
-although their RTL is the same in both, which is within the spread between
-runs of the flow (see Area before and after the area review).
+3,126.6 µm² of standard cells. Of that, 1,484 cells (170.0 µm²) are the
+max* table in fol_siso. fol_spill, fol_jobq and fol_regs differ by 76, 10
+and 188 cells between the builds although their RTL is the same in both,
+which is within the spread between runs of the flow (see Area before and
+after the area review).
 
 Setup timing at 320 MHz
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Measured by ``make synth`` on both builds of the same RTL at the slow
+Measured by ``make synth`` on both builds of the present RTL at the slow
 corner (SS, 0.63 V, 100 °C). Slack is the worst over every endpoint in the
 unit.
 
@@ -437,45 +436,45 @@ unit.
      - End point
      - Slack, lean (ps)
    * - fol_acq
-     - 1,057.2
-     - ``u_acq/cyc_r[1]``
-     - ``u_acq/metric_level_r[39]``
-     - 1,057.2
+     - 926.5
+     - ``u_acq/metric_h_r[36]``
+     - ``u_acq/hi_r[9]``
+     - 926.5
    * - fol_sync
-     - 1,435.7
-     - ``u_sync/cyc_r[2]``
-     - ``u_sync/w_re_r[28]``
-     - 1,435.7
+     - 1,458.4
+     - ``u_sync/w_im_r[11]``
+     - ``u_sync/interp_r[37]``
+     - 1,458.4
    * - fol_fade
-     - 1,600.6
-     - ``g_fade.u_fade/u_div_pos/over_r``
-     - ``g_fade.u_fade/group_end_r``
+     - 1,560.6
+     - ``g_fade.u_fade/cyc_r[4]``
+     - ``g_fade.u_fade/prod_ri_r[27]``
      - absent
    * - fol_mf
-     - 762.3
+     - 831.6
      - ``u_mf/u_scale/amp_pos_r``
-     - ``u_mf/et_prod_r[26]``
-     - 762.3
+     - ``u_mf/ec_prod_r[26]``
+     - 831.6
    * - fol_ingress
      - 1,654.2
-     - ``i_s_axis_tuser[0]``
+     - ``i_s_axis_tuser[1]``
      - ``u_ingress/u_fifo/slots_r[8][30]``
-     - 1,654.2
+     - 1,659.0
    * - fol_spill
-     - 1,993.9
+     - 1,991.0
      - ``i_m_axi_awready``
-     - ``u_spill/u_wr/trk_r[102]``
-     - 1,997.7
+     - ``u_spill/u_wr/trk_r[135]``
+     - 2,000.0
    * - fol_jobq
-     - 1,505.6
+     - 1,505.5
      - ``i_m_axi_rvalid``
-     - ``u_jobq/g_bank[1].u_bank_ram`` macro ``ce_in``
-     - 1,507.1
+     - ``u_jobq/g_bank[1].u_bank_ram`` macro
+     - 1,454.7
    * - fol_siso
-     - 1,158.2
+     - 1,161.7
      - ``u_siso/u_dp/s2_tag_r[20]``
-     - ``u_siso/u_dp/cor_r[130]``
-     - 1,325.6
+     - ``u_siso/u_dp/cor_r[74]``
+     - 1,390.9
    * - fol_ilv
      - 1,717.7
      - ``u_ilv/outer_r``
@@ -487,10 +486,10 @@ unit.
      - ``u_out/o_w[5]``
      - 1,853.9
    * - fol_regs
-     - 1,519.4
-     - ``i_apb_paddr[9]``
-     - ``u_regs/u_cnt/o_iter_bits_cnt[34]``
-     - 1,542.4
+     - 1,615.2
+     - ``i_apb_paddr[10]``
+     - ``u_regs/u_cnt/o_busy_cnt[10]``
+     - 1,646.0
    * - fol_axi_wr_arb
      - 2,190.4
      - ``i_m_axi_wready``
@@ -504,16 +503,15 @@ unit.
 
 Every unit meets 320 MHz in both builds, with no negative slack anywhere, so
 no timing exception is needed. The start and end points are those of the
-default build. The tightest unit is ``fol_mf`` (762.3 ps), where the path
-runs from the scale sign through the timing-error product. Next is
-``fol_acq`` (1,057.2 ps), from the slot cycle count through the operand
-select of the shared multiplier into the product of the metric and L². In
-``fol_siso`` the worst default path runs through an ACS unit into the max*
-correction register, and the worst lean path, at 1,325.6 ps, lies in the
-extrinsic output stage (``u_dp/u_out``). The worst ``fol_ilv`` path
-runs from the half-iteration flag through the read address and the row
-divider of the extrinsic store into the read register of its flop tail. The
-worst paths from ``i_rst_n`` have 1,539.1 ps in both builds.
+default build. The tightest unit is ``fol_mf`` (831.6 ps), where the path
+runs from the scale sign through the carrier-error product. Next is
+``fol_acq`` (926.5 ps), from the held metric through the comparison that
+loads the candidate's upper bound. In ``fol_siso`` the worst default path
+runs through an ACS unit into the max* correction register, and the worst
+lean path, at 1,390.9 ps, lies in the extrinsic output stage
+(``u_dp/u_out``). The worst ``fol_ilv`` path runs from the half-iteration
+flag through the read address and the row divider of the extrinsic store
+into the read register of its flop tail.
 
 Area before and after the area review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -631,8 +629,8 @@ Front-end budget
 
 The four front-end units (fol_acq, fol_sync, fol_fade and fol_mf) must
 together stay within 111,993 cells in ``make synth``, and each must meet
-320 MHz at the slow corner. In ``make synth`` of the RTL before the intake
-reset schedule (default build) they take 110,872 cells, 1,121 within the budget, and every unit
+320 MHz at the slow corner. In ``make synth`` of the present RTL (default
+build) they take 110,135 cells, 1,858 within the budget, and every unit
 meets 320 MHz.
 
 .. list-table::
@@ -644,29 +642,30 @@ meets 320 MHz.
      - Cell area (µm²)
      - Slack (ps)
    * - fol_acq
-     - 34,084
-     - 4,186.1
-     - 1,057.2
+     - 33,786
+     - 4,150.8
+     - 926.5
    * - fol_sync
-     - 20,674
-     - 2,512.7
-     - 1,435.7
+     - 20,689
+     - 2,518.1
+     - 1,458.4
    * - fol_fade
-     - 24,281
-     - 2,981.2
-     - 1,600.6
+     - 24,135
+     - 2,950.1
+     - 1,560.6
    * - fol_mf
-     - 31,833
-     - 3,877.5
-     - 762.3
+     - 31,525
+     - 3,843.4
+     - 831.6
    * - Total
-     - 110,872
-     - 13,557.5
+     - 110,135
+     - 13,462.4
      -
 
-The margin of 1,121 cells is less than twice the 615 cells by which runs of
-unchanged RTL have differed, so a small change to a front-end unit can use
-it up.
+The margin of 1,858 cells is about three times the 615 cells by which runs
+of unchanged RTL have differed. An earlier run, before the intake reset
+schedule added a token bit to every stage, gave 110,872 cells. The present
+run is smaller although the RTL grew, which is the spread between runs.
 
 While the two-stage acquisition was designed, each unit was measured by
 ``make synth-unit`` in the default build, and the table below keeps those
