@@ -37,10 +37,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Power grid, with straps over every macro
 export PDN_TCL = $(FOL_SRC)/syn/pnr_pdn.tcl
 
-# Timing repair after clock tree synthesis and global routing
-export PRE_CTS_TCL = $(FOL_SRC)/syn/pnr_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(FOL_SRC)/syn/pnr_repair.tcl
-
 # Macro handling and adder mapping
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*

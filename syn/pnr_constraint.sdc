@@ -11,11 +11,15 @@ create_clock -name core_clock -period $clock_period [get_ports i_clk]
 set unit_share 0.30
 set port_max [expr {$clock_period * (1.0 - $unit_share)}]
 
-# Every output must hold for 2 % of the period after the clock edge, which is
-# the earliest that every input expects a change. The negative minimum output
-# delay sets that hold requirement at the output.
-set hold_share 0.02
-set port_min [expr {$clock_period * $hold_share}]
+# Minimum delays stand for a neighbouring unit on the same clock tree. Its
+# launching register sees the same insertion delay as the capturing register
+# here, about 170 ps at the fast corner (half of the 350 ps at the slow corner),
+# and a DFFHQNx1 at the fast corner switches about 35 ps after its clock.
+# Hold is tightest at the fast corner, so every input changes no earlier than
+# 205 ps after the edge, and every output must hold until then.
+set neighbour_insertion 170
+set neighbour_clk_to_q 35
+set port_min [expr {$neighbour_insertion + $neighbour_clk_to_q}]
 
 # Apply the budget to every port
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
