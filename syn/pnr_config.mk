@@ -39,6 +39,10 @@ export PDN_TCL = $(FOL_SRC)/syn/pnr_pdn.tcl
 
 # Macro handling and adder mapping
 export MACRO_PLACE_HALO = 2 2
+FOL_MACRO_PLACEMENT = $(wildcard $(FOL_SRC)/syn/pnr_macros_$(FOL_UNIT).tcl)
+ifneq ($(FOL_MACRO_PLACEMENT),)
+export MACRO_PLACEMENT_TCL = $(FOL_MACRO_PLACEMENT)
+endif
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
