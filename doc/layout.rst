@@ -74,6 +74,10 @@ differences:
        are 2.7 µm apart. At the platform pitch of 5.4 µm a
        ``fakeram_64x20`` (5.32 µm wide) in ``fol_jobq`` fell between two
        straps and had no VDD, which the final report rejects.
+   * - ``MACRO_PLACEMENT_TCL``
+     - ``syn/pnr_macros_<unit>.tcl``, where present
+     - fixed macro places for a unit whose macro placer result does not
+       route (``fol_siso``, below)
 
 Port budget
 -----------
@@ -102,13 +106,13 @@ that margin.
      - 2,187.5 ps (70 %)
    * - Input delay, minimum
      - every input but ``i_clk``
-     - 62.5 ps (2 %)
+     - 205 ps
    * - Output delay, maximum
      - every output
      - 2,187.5 ps (70 %)
    * - Output delay, minimum
      - every output
-     - −62.5 ps
+     - −205 ps
    * - Maximum delay, input to output
      - every input to every output
      - 5,156.25 ps
@@ -119,20 +123,29 @@ that margin.
      - every output
      - 1 fF
 
-The minimum delays make hold compose in the same way. Every output must hold
-its value for 62.5 ps after the clock edge, and every input is checked
-against a change 62.5 ps after the edge.
+The minimum delays stand for the neighbouring unit. When two units are
+joined, the register that launches an input sits on the same clock tree as
+the register that captures it, with about the same insertion delay, so an
+input cannot change before that insertion delay plus the clock-to-output time
+of the launching register. Hold is tightest at the fast corner (BC), where
+the tree of a unit is about 170 ps, half of its 350 ps at the slow corner,
+and a ``DFFHQNx1`` switches about 35 ps after its clock. Every input is
+therefore checked against a change 205 ps after the clock edge, and every
+output must hold its value for 205 ps, which is what the next unit's inputs
+assume.
+
+An SDC gives one minimum delay for both corners. At the slow corner (WC) the
+capturing tree is longer and the launching register slower, so there the
+205 ps is pessimistic by about 200 ps, and a register fed from an input
+through less than about 100 ps of logic gets a hold buffer or two at WC. These
+are the hold buffers of the results table.
 
 The port delays are counted from the clock edge at ``i_clk``, and the routed
 design is timed with its propagated clock tree. A unit's own tree, about 250
-to 350 ps in these units, is therefore spent out of the 937.5 ps of every
+to 350 ps at WC in these units, is therefore spent out of the 937.5 ps of every
 register-to-output path, while an input-to-register path gains it. An output
 behind more than about 500 ps of logic after its register can pass with
 ideal clocks after floorplanning and then fail once the clock tree is built.
-The same tree turns short input-to-register paths into hold violations. In
-``fol_ilv`` and ``fol_siso`` about 1,300 endpoints each were below the
-62.5 ps minimum input delay after clock tree synthesis, and the flow inserted
-about 1,400 hold buffers in each to fix them.
 
 The input-to-output maximum delay is the one timing exception. Some outputs
 depend on an input through logic alone (``o_res_ready`` of ``fol_out`` on
@@ -209,65 +222,72 @@ an input may spend about 890 ps before the macro setup time.
 Results
 -------
 
-``fol_out`` and ``fol_ilv`` are laid out and pass ``make pnr`` and
-``make pnr-gate``. ``fol_siso`` missed the output budget on two paths. The
-RTL change described below is made, and a run on it met the budget up to
-global routing but did not finish.
-``fol_jobq`` is laid out and passes. Its run used the sources of
-``fol_jobq`` and its RAM wrappers as they are now, with the package
-``fol_pkg`` from before the two-stage acquisition, whose context record
-``fol_jobq`` does not use. ``fol_siso``, ``fol_spill`` and ``fol_regs``
-meet setup and hold after global routing, or come within 1 ps of it, but
-none of them has finished detailed routing, so they have no finished
-layout. The front-end units (``fol_ingress``,
-``fol_acq``, ``fol_sync``, ``fol_fade`` and ``fol_mf``) are not laid out.
+``fol_ilv`` and ``fol_jobq`` are laid out and pass ``make pnr`` and
+``make pnr-gate`` with the earlier minimum port delays of ±62.5 ps.
+``fol_spill`` is laid out with the budget above and misses hold at BC on
+203 outputs. ``fol_out`` on its present port misses hold at its outputs with
+the budget above, so the table keeps its result on the earlier port and the
+earlier budget (section Units without a finished layout). ``fol_jobq`` used the sources of ``fol_jobq`` and its RAM
+wrappers as they are now, with the package ``fol_pkg`` from before the
+two-stage acquisition, whose context record ``fol_jobq`` does not use.
 
 The figures below were measured by the check of ``make pnr``. The run times
-were taken with two threads (``PNR_CORES=2``) on a machine shared with other
-jobs at a load of 12 to 30 on 8 cores, so they are several times what an idle
-machine needs.
+of ``fol_out``, ``fol_ilv`` and ``fol_jobq`` were taken with two threads
+(``PNR_CORES=2``) on a machine shared with other jobs at a load of 12 to 30
+on 8 cores, so they are several times what an idle machine needs.
+``fol_spill`` ran with three threads beside one or two other layouts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 20 20 20 20 20
 
    * - Figure
      - fol_out
      - fol_ilv
      - fol_jobq
+     - fol_spill
    * - Setup slack, WC
      - 56.4 ps, ``o_comp_head[1]`` register to ``o_res_ready``
      - 3.4 ps, ``i_job[14]`` to ``g_r[1]``
      - 6.3 ps, bank RAM row register to ``o_llr_rd_data[1]``
+     - 39.4 ps, ``u_ring.job_r[41]`` to ``o_evt_job_created``
    * - Setup slack, BC
      - 439.7 ps, ``i_cfg[2128]`` to ``o_res_ready``
      - 362.3 ps, ``u_ext_ram`` macro read data to ``o_apri_rd_data[4]``
      - 350.0 ps, bank macro read data to ``o_llr_rd_data[3]``
+     - 458.2 ps, ``u_wr.hdr_head_r`` to ``o_w[63]``
    * - Hold slack, WC
      - 19.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
      - 56.5 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
      - 35.8 ps, ``i_cfg[4]`` to ``u_fetch.ring_beats_r[13]``
+     - 50.6 ps, ``i_tok[518]`` to ``o_tok[518]``
    * - Hold slack, BC
      - 24.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
      - 3.6 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
      - 25.3 ps, ``i_cfg[4]`` to ``u_fetch.ring_beats_r[13]``
+     - −17.2 ps, ``o_tok[247]`` register to ``o_tok[247]``, fail
    * - Die size, core utilization
      - 102.80 × 102.80 µm, 4.8 %
      - 111.08 × 111.08 µm, 41.3 %
      - 90.79 × 90.79 µm, 42.1 %
+     - 108.16 × 108.16 µm, 42.5 %
    * - Standard cells
      - 3,759 cells, 482.7 µm²
      - 29,982 cells, 3,983.8 µm²
      - 12,047 cells, 1,619.0 µm²
+     - 25,641 cells, 3,245.8 µm²
    * - Macros
      - none
      - 9 × ``fakeregfile_32x46``, 919.3 µm²
      - 20 × ``fakeram7_64x25`` and 2 × ``fakeram_64x20``, 1,692.4 µm²
+     - 11 macros, 1,530.0 µm²
    * - Power, WC and BC
      - 0.520 mW and 0.826 mW
      - 20.458 mW and 22.648 mW
      - 23.408 mW and 24.348 mW
+     - 13.768 mW and 15.433 mW
    * - Router DRC violations, unrouted nets
+     - 0 and 0
      - 0 and 0
      - 0 and 0
      - 0 and 0
@@ -275,11 +295,14 @@ machine needs.
      - 124.9 min, 5.2 GB
      - 198.8 min, 9.0 GB
      - 161.5 min, 4.7 GB
+     - 134.3 min, 9.1 GB
    * - ``make pnr-gate`` on the routed netlist
      - 11 one-bit outputs known in every cycle after reset, pass
      - 6 one-bit outputs known in every cycle after reset, pass
      - 10 one-bit outputs known in every cycle after reset, pass (6 bits of
        ``o_llr_rd_data`` unknown, not judged)
+     - 11 one-bit outputs known in every cycle after reset, pass (``o_aw``
+       and ``o_w`` unknown, not judged)
 
 The ``fol_out`` run predates the per-unit configuration ports. Its die was
 set by the 3,957 pins of the whole register set, not by its cells, on a 4 %
@@ -318,136 +341,109 @@ Every figure of ``check.log`` is taken as follows.
    * - Run time
      - the sum of the flow step times and their peak memory
 
-fol_siso
-~~~~~~~~
+Hold buffers
+~~~~~~~~~~~~
 
-A second run on the RTL with the registered loader tests reached detailed
-routing. Its worst setup slack at the slow corner was +234.9 ps after clock
-tree synthesis and +145.5 ps after global routing with its repair, with no
-negative slack, so the two outputs below now meet the budget. Detailed
-routing was stopped at 80 % of its first pass, with 6,369 violations still
-to repair, when the machine ran out of memory beside other jobs, so the unit
-has no finished layout and no sign-off figures.
-
-A third run on the same RTL gave the same slack after clock tree synthesis
-(+234.9 ps) and after global routing (+145.5 ps). Its detailed routing,
-beside the ``fol_regs`` layout and other jobs, ended its first pass with
-11,200 violations and its second with 1,750, and was stopped at 80 % of the
-third pass with 1,413 violations left and 11.2 GB in use, 4 hours 10 minutes
-after the run started, to free the machine for other checks. The unit
-therefore still has no finished layout and no sign-off figures.
-
-The first ``fol_siso`` run was stopped in global routing, once the timing after
-clock tree synthesis showed that two outputs cannot meet the budget without
-an RTL change. The figures below are from that point, with placement
-parasitics and the propagated clock.
+The table gives the hold buffers that the flow inserted with the earlier
+minimum port delays of ±62.5 ps and with the present ±205 ps. Clock tree
+synthesis inserts them. The repair after global routing found no further
+hold violation in ``fol_spill`` and ``fol_siso``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 16 28 56
 
-   * - Figure
-     - fol_siso, after clock tree synthesis
-   * - Setup slack, WC
-     - −180.7 ps, ``u_ctrl.fwd_iss_r[0]`` to ``o_apri_rd_en``
-   * - Setup slack of the next output, WC
-     - −170.7 ps, ``o_llr_rd_en`` on the same logic
-   * - Setup slack of every other endpoint, WC
-     - 239.2 ps or more
-   * - Hold slack, BC
-     - 2.1 ps
-   * - Cells after synthesis, core area
-     - 36,611 cells, 13,495 µm² at 40 %
-   * - Macros
-     - 8 × ``fakeregfile_32x46``, 817.2 µm²
+   * - Unit
+     - ±62.5 ps
+     - ±205 ps
+   * - fol_spill
+     - 7,471, with the buffer limit raised to half the instances
+     - 212, within the platform limit of 20 %
+   * - fol_siso
+     - about 1,400
+     - 218
+   * - fol_ingress
+     - none recorded
+     - 739
+   * - fol_regs
+     - 698
+     - not laid out again
+   * - fol_ilv
+     - about 1,400
+     - not laid out again
+   * - fol_out, fol_jobq
+     - none recorded
+     - ``fol_out`` stopped at the platform limit (below), ``fol_jobq``
+       not laid out again
 
-Both outputs are ``ld_issue``, the loader's free test (``fwd_iss_r + 1 >=
-ld_win_r`` and its warm and backward forms) combined with ``ld_active_r``
-and ``ld_store``. The path has about 650 ps of logic behind a clock tree of
-354 ps, and it had 5.2 ps with ideal clocks after floorplanning.
+Units without a finished layout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The RTL now computes the free test one cycle ahead and holds it in
-``ld_free_r``. It is taken from the counts that ``fwd_iss_r``,
-``warm_iss_r`` and ``bwd_iss_r`` take in the next cycle (``fwd_iss_now`` and
-the others), the next ``ld_win_r`` and ``cfg_r.outer``. At ``i_half_start``
-the register is set, because window 0 is always free. The store compare is
-registered in the same way (``ld_store_r``), and ``o_llr_rd_en`` is gated by
-its own copy of the half type (``ld_inner_r``), because ``cfg_r.outer``
-drives a buffer tree across the unit that put five cells in front of that
-output. Both read enables are now one ``AND3`` gate behind registers, and
-the loader issues in the same cycles as before. This RTL has not been laid
-out yet.
+``fol_spill`` routes with no DRC violation and meets setup at both corners
+and hold at WC, but 203 outputs of ``o_tok`` miss hold at BC by up to
+17.2 ps in the routed design. Each is a register of the token stage driving
+its output through the output buffer alone. In the routed design the leaves
+of the ``fol_spill`` tree are at 118 to 166 ps at BC and 186 to 255 ps at WC
+(OpenSTA ``report_clock_latency`` on the routed database with its
+parasitics), so the 170 ps of the budget is close to the latest leaf, and a
+register on an early leaf changes its output before the 205 ps. The estimate
+after global routing showed no hold violation, so the flow did not repair
+them. A figure based on the earliest leaf (about 120 ps, or 155 ps with the
+clock-to-output time) would leave these outputs about 30 ps of margin and
+cost more hold buffers at WC. It has not been run.
 
-The table below compares the netlists of ``make synth-unit UNIT=fol_siso``
-before and after the change. The port-budget rows come from an OpenROAD
-timing report run by hand on each netlist with the constraints of
-``syn/pnr_constraint.sdc``, with ideal clocks and no wires.
+``fol_out`` on its present port (about 3,300 cells) stopped in clock tree
+synthesis. Its tree is three buffers deep for 465 registers, much shorter
+than the tree the budget assumes, and 153 outputs (``o_w``, ``o_aw`` and the
+event outputs) changed up to 66.7 ps before the 205 ps. Hold repair reached
+the platform limit of 20 % of the instances after 658 buffers with
+−37.7 ps left.
+
+``fol_ingress`` stopped in global routing with 176 overflows, all in the
+4 µm channel between two ``fakeram7_64x256`` tiles of the context store
+(about 33 × 47 µm each) whose pin edges the macro placer turned to face each
+other, where their read data nets cross. It also misses the output budget by
+125.6 ps after clock tree synthesis, on ``o_tok[695]``. The token channel
+register ``tok_ch_r`` drives about 500 ps of select logic (eight gates) into
+the output, behind a clock tree of 308 ps at WC. The output must come from a
+register, which is an RTL change, and the tiles need fixed places as in
+``fol_siso``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 16 84
 
-   * - Figure
-     - Before
-     - After
-   * - Path to ``o_apri_rd_en``
-     - ``u_ctrl.warm_iss_r[3]`` and 12 gates
-     - ``u_ctrl.ld_active_r`` and one ``AND3x1``
-   * - Arrival at ``o_apri_rd_en``, WC
-     - 644.9 ps
-     - 148.2 ps
-   * - Arrival at ``o_llr_rd_en``, WC
-     - 602.9 ps
-     - 148.9 ps
-   * - Worst slack at the port budget, WC
-     - 292.6 ps, ``o_apri_rd_en``
-     - 454.0 ps, ``i_half_outer`` to ``cfg_r``, an input path whose RTL
-       is unchanged
-   * - Worst setup slack of ``make synth-unit``
-     - 1,161.8 ps
-     - 1,126.0 ps
-   * - Standard cells, flops, cell area
-     - 37,183, 3,254, 4,624.7 µm²
-     - 37,802, 3,257, 4,687.8 µm²
+   * - Unit
+     - State
+   * - fol_siso
+     - in detailed routing, with +385.2 ps of setup slack at WC after
+       clock tree synthesis and +419.6 ps after global routing
+   * - fol_regs
+     - not laid out with the present budget. With ±62.5 ps it reached
+       +102.1 ps of setup and +26.6 ps of hold slack after global routing.
+   * - fol_ingress
+     - stopped in global routing (above)
+   * - fol_out
+     - stopped in clock tree synthesis (above)
+   * - fol_acq, fol_sync, fol_fade, fol_mf
+     - not laid out
 
-The loader (``u_ctrl``) grows by 123 cells and 13.5 µm². The rest of the
-difference in cells lies in ``u_dp``, whose RTL is unchanged, and is within
-the spread between runs of the flow. The early tests are register to
-register and reach ``ld_free_r`` 958.2 ps after the clock edge. With a clock
-tree of about 350 ps, both read enables should keep about 440 ps of the
-budget for their wires.
+fol_siso floorplan
+~~~~~~~~~~~~~~~~~~
 
-fol_spill
-~~~~~~~~~
-
-``fol_spill`` registers its whole front-end token (about 700 bits) straight
-from its inputs, and once its clock tree is built every such flop violates
-the 62.5 ps minimum input delay by up to 53.7 ps. The first run stopped in
-clock tree synthesis, when hold repair reached the platform's limit of
-buffers at 20 % of the instances after 5,467 hold buffers. The repair limit
-of every unit layout is now half the instances (``syn/pnr_repair.tcl``),
-which leaves the results of the units laid out before unchanged, because
-none of them reached the old limit. The second run inserted 7,471 hold
-buffers, had a worst setup slack of +0.1 ps after clock tree synthesis and
-−0.8 ps after global routing (``i_cfg[1877]`` to ``u_wr.addr_r[39]``), and
-was still in detailed routing when these figures were taken, so it has no
-sign-off figures. A hold margin this costly suggests a register stage with
-a later clock or a shorter tree on the token path, which has not been
-tried.
-
-fol_regs
-~~~~~~~~
-
-``fol_regs`` has no RAM macro, so its 33,059 cells (4,236.7 µm² after
-synthesis) sit alone on a 104.9 µm square die at 40 %. Clock tree synthesis
-inserted 698 hold buffers. After global routing with its repair, the worst
-setup slack at the slow corner was +102.1 ps and the worst hold slack +26.6
-ps, with no negative slack. Detailed routing ran beside the ``fol_siso``
-layout and was stopped at 60 % of its first pass, with 3,439 violations
-still to repair and 9.0 GB in use, when the free memory of the 24 GB
-machine fell below 600 MB. The earlier run was stopped in global routing to
-free the machine for other jobs, so the unit has no finished layout and no
-sign-off figures.
+The eight ``fakeregfile_32x46`` tiles of the alpha stores (6.08 × 16.8 µm)
+have their 152 signal pins on one short edge, on M4 at about 0.1 µm pitch,
+and obstruct M1 to M4 over the rest of the tile. The macro placer put three
+tiles in a row at the bottom left with 4 µm between them (the two halos),
+two of them with their pins facing the back of the next tile. Every net of
+those two pin edges must leave a channel 4 µm wide with no cells in it.
+Global routing has no overflow on any layer (M2 and M3 are the busiest at
+34 % and 31 %), because it does not model pin access, but a detailed-routing
+run of that placement left about 4,200 violations at 70 % of its first pass.
+``syn/pnr_macros_fol_siso.tcl`` places the tiles instead in two columns at
+the left and right core edges, four a column spread over the height, with
+their pins facing the core. The unit keeps the common utilization and
+density, so its die stays 116.9 µm square.
 
 What the layout does not cover
 ------------------------------
@@ -455,12 +451,16 @@ What the layout does not cover
 - The top level is not assembled from the unit layouts, so the clock skew
   between units and the wires between them are not timed. The port budget
   leaves them 40 % of the period (15 % across a unit's input-to-output path).
-- ``fol_out`` has not been laid out again with its own configuration port
-  and the common 40 % core. Its result above is from the earlier port, which
+- The minimum port delays are one figure for every unit and both corners.
+  They fit a unit whose own tree is about as long as a neighbour's
+  (``fol_spill``, ``fol_siso``). A small unit with a short tree
+  (``fol_out``) cannot hold its outputs that long, and a register on an
+  early leaf of a long tree misses by a few picoseconds (``fol_spill``).
+- ``fol_ilv`` and ``fol_jobq`` were laid out with the earlier minimum
+  delays of ±62.5 ps. ``fol_out`` passes only on its earlier port, which
   carried the whole register set (3,957 pins), on a 4 % core.
-- ``fol_siso``, ``fol_spill`` and ``fol_regs`` have no passing
-  layout, and the front-end units are not laid out.
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
   one-bit output in the eight cycles after reset. Multi-bit outputs are
-  listed but not judged. It has been run on ``fol_out``, ``fol_ilv`` and ``fol_jobq``.
+  listed but not judged. It has been run on ``fol_out``, ``fol_ilv``,
+  ``fol_jobq`` and ``fol_spill``.

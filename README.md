@@ -179,7 +179,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,135 (33,786, 20,689, 24,135 and 31,525) on the present RTL, each unit with positive setup slack at the slow corner (worst +831.6 ps, fol_mf). The `make synth-unit` runs of each unit as its own top gave 110,752 (33,499, 20,773, 24,234 and 32,246, worst +517.7 ps in fol_acq) on the RTL before the later level and floor changes of fol_acq and the rounding functions of the four units, against 111,760 on the earlier rules (`doc/synthesis.rst`) | `make synth`, `make synth-unit` |
 | Standard-cell area | reported | 263,446 cells and 32,920.7 µm² in the default build, 237,566 cells and 29,794.1 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 182,230 generic cells, passes | `make synth-lean` |
-| Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing. fol_regs met setup (+102.1 ps) and hold (+26.6 ps) after global routing, and its detailed routing was stopped for memory. A third fol_siso run reached +145.5 ps after global routing again and was stopped at 80 % of the third detailed-routing pass with 1,413 violations left. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
+| Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_ilv: setup +3.4 ps (WC) and +362.3 ps (BC), hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW (WC) and 22.648 mW (BC) at input activity 0.1, 0 DRC violations, 198.8 min, pass. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min, pass. Both on the earlier minimum port delays of ±62.5 ps. fol_spill on the present ±205 ps: setup +39.4 ps and +458.2 ps, hold +50.6 ps (WC) and −17.2 ps (BC, 203 `o_tok` outputs), 42.5 % of a 108.2 µm square die, 25,641 cells of 3,245.8 µm² and 11 macros of 1,530.0 µm², 13.768 mW and 15.433 mW, 0 DRC violations, 134.3 min, missed on hold. Hold buffers 212 (7,471 with ±62.5 ps), fol_siso 218 (about 1,400), fol_ingress 739 (none recorded). fol_out on its present port stopped in clock tree synthesis at the hold-buffer limit (its short tree cannot hold the outputs for 205 ps) and passes only on its earlier port and budget (+56.4 ps and +439.7 ps, hold +19.6 ps and +24.6 ps). fol_ingress stopped in global routing (two context-store macros with facing pins) and misses the output budget by 125.6 ps on `o_tok`. fol_siso, with its tiles placed at the core edges, was in detailed routing at +419.6 ps after global routing. fol_regs and the front-end units fol_acq, fol_sync, fol_fade and fol_mf are not laid out on the present budget (`doc/layout.rst`) | `make pnr UNIT=<unit>`, `make pnr-gate UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | on the two-stage acquisition, not bracketed and far above the target in both builds, missed. The bit error rate levels off at 3.1e-3 at 5.30 dB in the default build and at 2.3e-3 at 5.20 and 5.45 dB in the lean build, 1.30 and 1.49 dB above ideal synchronization (4.00 and 3.96 dB), while 0.7 % and 0.5 % of the detected bursts slip and 1.2 % of the bursts are missed there. At ideal synchronization plus 0.5 dB it is 9.0e-3 and 5.0e-3 over 2,000 bursts. The sweep was stopped for time | `make link-sync` |
@@ -425,27 +425,22 @@ acquisition known issue below.
   reset has brought one outer step to the ACS stage (three are first
   counted there at step 10), so that task cannot fail on the outer range. The
   time of `make formal` on the eight jobs of CI was not measured.
-- Layout: fol_out, fol_ilv and fol_jobq are laid out and pass. fol_siso missed the
-  port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
-  once its clock tree of about 350 ps was built. Both came from the loader's
-  free test, which is now computed a cycle ahead into a register, so both
-  read enables are one gate behind registers. Two layouts of that RTL had a
-  worst setup slack of +145.5 ps after global routing. The first was
-  stopped in detailed routing when the machine ran out of memory, and the
-  second at 80 % of the third routing pass with 1,413 violations left,
-  after 4 hours 10 minutes. fol_regs met setup (+102.1 ps) and hold
-  (+26.6 ps) after global routing, and its detailed routing was stopped for
-  memory beside fol_siso. An earlier fol_regs run was stopped before routing
-  to free the machine.
-  fol_spill reached −0.8 ps after global routing with 7,471 hold buffers on
-  its token inputs and did not finish detailed routing. Detailed routing of
-  these three units needs 9 to 12 GB each, so on a 24 GB machine they must
-  run one at a time and alone. The front-end units (fol_ingress, fol_acq,
-  fol_sync, fol_fade and fol_mf) are not laid out.
-  fol_out was laid out with the earlier configuration port on a 4 % core
-  and not again since. The port budget counts each unit's own clock tree
-  against its register-to-output paths. The top level is not assembled
-  from the unit layouts, and `make pnr-gate` judges one-bit outputs only.
+- Layout: fol_ilv and fol_jobq pass `make pnr` on the earlier minimum port
+  delays of ±62.5 ps and have not been laid out on the present ±205 ps.
+  fol_spill routes clean on the present budget but 203 `o_tok` outputs miss
+  hold at the fast corner by up to 17.2 ps. Their registers sit on early
+  leaves of its tree, and the repair after global routing saw no violation.
+  fol_out stops in clock tree synthesis, because its tree is far shorter
+  than the 170 ps that the budget assumes, so its outputs cannot hold for
+  205 ps within the platform's buffer limit. One minimum delay for every
+  unit and both corners cannot fit both kinds of unit. fol_ingress stops
+  in global routing, in the channel between two context-store macros whose
+  pins face each other, and its `o_tok` output misses the setup budget by
+  125.6 ps behind the channel select logic (an RTL change). fol_siso, with
+  fixed macro places, had not finished, and fol_regs and the front-end
+  units are not laid out on the present budget. The top level is not
+  assembled from the unit layouts, and `make pnr-gate` judges one-bit
+  outputs only.
 - The memory organization was reviewed after its RTL (rows M1 to M6). Read
   data of a RAM wrapper is now valid only in the cycle after the read, and
   every wrapper and macro model scrambles it in other cycles in simulation
