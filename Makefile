@@ -9,7 +9,7 @@ LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 .PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
-	link link-fixed link-sync link-sync-paired link-fade link-acq link-acq-early link-acq-paired link-acq-behind link-level
+	link link-fixed link-sync link-sync-paired link-fade link-acq link-acq-early link-acq-paired link-acq-behind link-level link-budget
 
 all: ci
 
@@ -182,6 +182,9 @@ link-sync:
 
 link-sync-paired:
 	$(PYTHON) dv/link/sync_paired.py --jobs $(JOBS) $(SYNC_ARGS)
+
+link-budget:
+	$(PYTHON) dv/link/budget.py
 
 link-fade:
 	$(PYTHON) dv/link/fade.py --jobs $(JOBS) $(LINK_ARGS)

@@ -425,6 +425,318 @@ apply the pilot weight only where kp leaves room for it, narrow the timing
 integrator with its gain, count the loop delay in the stability rule and
 the damping table, round the rate update and be measured at K = 64 too.
 
+Tracking loop budget
+~~~~~~~~~~~~~~~~~~~~
+
+This budget is the yardstick for the carrier and timing loops that replace
+the loops and the narrowing schedule described above. It is taken at the
+nominal level of 512 LSB, to which the per-burst gain of fol_sync brings every
+burst, and at the two operating points of the synchronization-loss target.
+``make link-budget`` prints every figure in this section. It measures the
+error detectors on the bit-exact matched filter of the model, with ideally
+synchronized bursts and static offsets, averaging 3 bursts per offset at
+K = 1,024 and 24 at K = 64 (seed 1), so the last digit of a figure can move
+with the seed.
+
+The structure is as follows:
+
+* The carrier loop is second order and keeps one bandwidth for the whole
+  burst. Each error term moves the NCO phase by Kp·w·ec and the NCO
+  frequency by Ki·w·ec, where the weight w is 8 for a term whose symbol is a
+  pilot, 2 for a lead symbol and 1 for a data decision. There is no
+  narrowing schedule and no Doppler-rate integrator.
+* The timing loop is first order. Each term moves the strobe by Kt·et, with
+  weight 1 for every term. The interior pilots of the default pilot pattern
+  have neighbours of opposite sign, so their quadrature early-late term is 0
+  and a pilot weight would add only noise.
+* Every pilot group gives the group vector V = (Σ d·y, Σ d·(Q − R1·(d⁺ − d⁻)))
+  over its P pilots, with the neighbour decisions d⁺ and d⁻ taken from the
+  pattern or, at a data neighbour, from the sign of y. V enters a leaky sum
+  S = S/2 + V. When the angle of S is 3/16 cycle or more away from 0, the
+  NCO phase is stepped by the nearest multiple of a quarter cycle, S is
+  turned by the same step, and the correction is counted.
+* The real parts of V over the first four groups verify the burst a second
+  time. A track whose sum stays below half of its expected value is dropped.
+
+.. list-table:: Operating points
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Eb/N0 (ideal synchronization plus 0.5 dB)
+     - 4.50 dB
+     - 7.80 dB
+   * - Es/N0
+     - 0.79 dB
+     - 1.99 dB
+   * - Symbols from the preamble to the last data symbol
+     - 2,404
+     - 244
+   * - Pilot groups (D = 32, P = 4)
+     - 65
+     - 5
+
+Error detectors
+^^^^^^^^^^^^^^^
+
+The table gives the slope of the mean error term at zero error (the gain)
+and the standard deviation of one term, per class of the symbol that the
+term measures. Known symbols have known neighbours (lead symbols and the
+interior pilots), edge symbols are pilots next to a data symbol, and data
+symbols are decided from the sign of y. The carrier term is in cycles per
+cycle of phase error, the timing term in symbols per symbol of timing error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Class
+     - Share
+     - Carrier gain, K = 1,024 and 64
+     - Carrier noise
+     - Timing gain
+     - Timing noise
+   * - Known
+     - 0.056
+     - 0.95, 1.12
+     - 0.106, 0.091
+     - 0.01, 0.20
+     - 0.082, 0.163
+   * - Edge
+     - 0.056
+     - 0.83, 0.83
+     - 0.098, 0.089
+     - 0.39, 0.44
+     - 0.244, 0.235
+   * - Data
+     - 0.889
+     - 0.56, 0.66
+     - 0.094, 0.084
+     - 0.28, 0.35
+     - 0.232, 0.221
+
+With weight 1 on every term the mean carrier term, as a function of the
+phase error, has stable zeros at 0 and at half a cycle, because decisions
+on y cannot tell a half turn. The data decisions alone have no restoring
+force beyond about 0.27 cycle. With the weight of 8 on known and edge terms
+the weighted S-curve at K = 1,024 has its only stable zero at 0. At K = 64
+a weak stable zero stays near half a cycle, which the slip correction
+removes (a step of two quarters). A larger weight pulls in no faster,
+because the weighted S-curve is limited by the four pilots in 36 symbols,
+and it raises the noise.
+
+Loop delay and gains
+^^^^^^^^^^^^^^^^^^^^
+
+An error term reaches the NCO 6 updates after the symbol that it measures:
+the output of fol_mf for a strobe belongs to the symbol four back, the term
+for a symbol is written with the next output, and fol_sync applies it at the
+channel's next sample. Every figure below counts that delay. The gains are
+sums of two powers of two and give exact integer updates in the units of
+the sync slice, so no update is rounded and no integrator drifts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Gain
+     - Value
+     - Update in record units
+   * - Kp
+     - 3/128
+     - phase += 384·w·ec (2^-24 cycle, ec in 2^-10 cycle)
+   * - Ki
+     - 3/16384
+     - freq += 384·w·ec (2^-32 cycle per sample)
+   * - Kt
+     - 3/256
+     - pos += 12·et (2^-19 sample, et in 2^-10 symbol)
+   * - w
+     - 8 or 1
+     - a left shift by 3
+
+Carrier loop
+^^^^^^^^^^^^
+
+The loop gains Gp and Gi below are Kp and Ki times the mean weighted
+detector gain per symbol. The damping is that of the two slowest closed-loop
+poles of the averaged loop with the delay counted. The pole radius over a
+pilot period is the 36th root of the spectral radius of the update matrices
+of one period, with the weight of every update, and the lead radius is that
+of the lead updates at weight 2. The lead keeps that low weight because the
+frequency error from acquisition ramps the phase over the lead, and a
+weight of 8 turned the ramp into a transient that cost verification sums on
+the model. No lead weight reduces the frequency error much, because 18
+known symbols carry less frequency information than the preamble. The residual phase error comes from the
+same time-varying loop driven by the measured term noise. Quarter-cycle
+excursions per burst come from the mean first-passage time of a first-order
+loop with the measured weighted S-curve to a quarter cycle. For a sine
+S-curve and a barrier of half a cycle this is the standard formula
+T = π²·ρ·I0(ρ)²/(2·BL·T), whose figure is given too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Gp, Gi per symbol
+     - 0.0303, 2.37e-4
+     - 0.0340, 2.66e-4
+   * - Natural frequency
+     - 0.0154 rad per symbol
+     - 0.0163 rad per symbol
+   * - Damping with the delay
+     - 1.05
+     - 1.14
+   * - Pole radius, averaged loop / pilot period / lead
+     - 0.9875 / 0.9891 / 0.9903
+     - 0.9889 / 0.9899 / 0.9907
+   * - Noise bandwidth BL·T
+     - 0.0118
+     - 0.0133
+   * - Residual phase error RMS
+     - 0.038 cycle (13.7°)
+     - 0.033 cycle (12.0°)
+   * - Loop SNR ρ
+     - 17.5
+     - 22.7
+   * - Quarter-cycle excursions per burst (noise)
+     - 8.0e-6
+     - 2.8e-9
+   * - Standard formula, full cycle, per burst
+     - 2.3e-14
+     - 7.6e-20
+   * - Phase lag at the Doppler-rate limit (9.5e-7 cycle per symbol²)
+     - 4.0e-3 cycle
+     - 3.6e-3 cycle
+   * - Phase lag of a frequency step anywhere in the range
+     - 0 (type 2 loop)
+     - 0
+   * - Frequency error left after the lead, RMS
+     - 0.0022 cycle per symbol
+     - 0.0022 cycle per symbol
+   * - Pull-in from that RMS: peak phase error, symbols to stay within 10°
+     - 0.069 cycle, 142
+     - 0.060 cycle, 140
+   * - Pull-in from three times that RMS
+     - 0.225 cycle, 249
+     - 0.194 cycle, 212
+   * - Start that reaches a quarter cycle, noise-free
+     - 0.0070 cycle per symbol, 1.3e-3 of bursts
+     - 0.0080 cycle per symbol, 2.1e-4 of bursts
+   * - Start that reaches a quarter cycle less two noise deviations
+     - 0.0053 cycle per symbol, 1.5e-2 of bursts
+     - 0.0061 cycle per symbol, 4.8e-3 of bursts
+
+The share of bursts is that of a Gaussian frequency error with the RMS
+left after the lead. The Doppler-rate limit is the largest clamp the
+register can hold (2,047), 2.4 kHz/s at 50 ksym/s. The loop needs no rate
+integrator for it, so ``doppler_rate_max`` loses its use.
+
+Timing loop
+^^^^^^^^^^^
+
+The specification now states a symbol-clock offset of up to ±100 ppm
+(interface specification, section Acquisition range), which covers a
+terminal crystal of ±50 ppm and the Doppler of the symbol rate together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Gt per symbol, time constant
+     - 0.0032, 310 symbols
+     - 0.0041, 247 symbols
+   * - Pole radius, averaged loop and pilot period
+     - 0.9967
+     - 0.9958
+   * - Noise bandwidth BL·T
+     - 0.0008
+     - 0.0010
+   * - Residual timing error RMS
+     - 0.033 symbol
+     - 0.029 symbol
+   * - Half-symbol excursions per burst
+     - 3e-41
+     - 7e-53
+   * - Lag at a clock offset of 100 ppm
+     - 0.031 symbol
+     - 0.025 symbol
+   * - Drift of 100 ppm over the burst, without the loop
+     - 0.24 symbol
+     - 0.024 symbol
+
+Slip correction and pilot verification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A single group of four pilots is too weak to decide a slip at the
+operating point. Its vector has a mean of 3.3 standard deviations per part
+at K = 1,024, so a single group finds 3/16 cycle or more on noise about
+once in 400 groups, in about one K = 1,024 burst of six. The leaky sum with decay 1/2
+carries the evidence of about three groups. A slip to a quarter cycle moves
+its angle to 45° at the first group after the slip and to 72° at the
+second, where the correction fires, so a slip costs at most two group
+spacings (72 symbols).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Group vector mean over its spread per part
+     - 3.28
+     - 3.78
+   * - False corrections per group / per burst
+     - 1.5e-7 / 9.6e-6
+     - 1.4e-9 / 7.0e-9
+   * - Groups from a quarter-cycle slip to its correction
+     - 2
+     - 2
+   * - Real bursts dropped by pilot verification
+     - 5.1e-4
+     - 7.7e-5
+   * - Noise tracks kept by pilot verification
+     - 1.3e-2
+     - 9.3e-3
+   * - Symbols from the first data symbol to the decision
+     - 176
+     - 176
+
+A noise track is brought to the same level as a burst by the per-burst
+gain, so its group vectors have the spread of the whole input power. With
+pilot verification a noise commit that passes the lead blinds its channel
+for about 470 samples instead of a whole burst, which lets the lead
+threshold move toward fewer misses. The detection budget above has not yet
+been redone with it.
+
+Verdict
+^^^^^^^
+
+Noise alone meets the slip bound of 1e-4 per detected burst at both points.
+At K = 1,024 the quarter-cycle excursions (8.0e-6) and the false
+corrections (9.6e-6) add to about 1.8e-5 per burst. The pull-in from the
+frequency error that acquisition hands over does not meet it: 1.3e-3 to
+1.5e-2 of the K = 1,024 bursts, and 2.1e-4 to 4.8e-3 at K = 64, reach a
+quarter cycle while the loop pulls in. Each of these is corrected within
+two groups, so it costs up to 72 symbols rather than the burst, but it
+counts as a slip. A wider loop pulls in faster and raises the noise
+excursions by more (Kp = 1/32, Ki = 1/4096 gives 6.7e-3 excursions per
+burst), and the lead does not reduce the frequency error. The bound
+needs a handover error of about 0.0014 cycle per symbol RMS. The preamble
+alone is near its Cramér-Rao bound at 0.002, while the bound over the
+preamble and the lead together, which share one phase reference, is about
+0.0009. A data-aided frequency estimate over both at the end of the lead is
+therefore the next step, and the RTL stage must plan for it in fol_mf.
+
 Area
 ~~~~
 

@@ -47,7 +47,9 @@ Acquisition range
 fol_acq acquires a burst with a carrier frequency offset of up to ±0.02
 cycle per symbol (±2% of the symbol rate), any carrier phase and any timing
 offset. The carrier loop follows a Doppler rate up to ``doppler_rate_max``
-from there.
+from there. The symbol clock of a burst may differ from the nominal
+50 ksym/s by up to ±100 ppm, terminal crystal and Doppler together, and the
+timing loop follows it through the whole burst.
 
 Registers used
 ~~~~~~~~~~~~~~
