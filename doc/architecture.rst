@@ -440,11 +440,17 @@ with the seed.
 
 The structure is as follows:
 
-* The carrier loop is second order and keeps one bandwidth for the whole
-  burst. Each error term moves the NCO phase by Kp·w·ec and the NCO
-  frequency by Ki·w·ec, where the weight w is 8 for a term whose symbol is a
-  pilot, 2 for a lead symbol and 1 for a data decision. There is no
-  narrowing schedule and no Doppler-rate integrator.
+* The carrier loop is second order and has two stages. A wide stage runs
+  from detection to the end of pilot group 4 and pulls in the frequency
+  error that acquisition hands over. The narrow stage then holds its gains
+  to the end of the burst. There is no Doppler-rate integrator.
+* Each error term moves the NCO phase by Kp·w·ec and the NCO frequency by
+  Ki·w·ec. The weight w is 2 (wide stage) or 4 (narrow stage) for a term
+  whose symbol is a pilot, and 1 for a lead symbol and a data decision.
+* At the switch the NCO frequency is loaded with the mean of its values
+  over the 32 data updates of the last segment, rounded to nearest, so the
+  narrow stage does not inherit the frequency noise of the wide one. The
+  phase path only changes its gain, which causes no transient.
 * The timing loop is first order. Each term moves the strobe by Kt·et, with
   weight 1 for every term. The interior pilots of the default pilot pattern
   have neighbours of opposite sign, so their quadrature early-late term is 0
@@ -456,7 +462,8 @@ The structure is as follows:
   NCO phase is stepped by the nearest multiple of a quarter cycle, S is
   turned by the same step, and the correction is counted.
 * The real parts of V over the first four groups verify the burst a second
-  time. A track whose sum stays below half of its expected value is dropped.
+  time. A track whose sum stays below a quarter of its expected value is
+  dropped.
 
 .. list-table:: Operating points
    :header-rows: 1
@@ -500,32 +507,30 @@ cycle of phase error, the timing term in symbols per symbol of timing error.
      - Timing noise
    * - Known
      - 0.056
-     - 0.95, 1.12
-     - 0.106, 0.091
-     - 0.01, 0.20
-     - 0.082, 0.163
+     - 0.95, 1.17
+     - 0.106, 0.097
+     - 0.01, 0.18
+     - 0.082, 0.160
    * - Edge
      - 0.056
-     - 0.83, 0.83
-     - 0.098, 0.089
-     - 0.39, 0.44
-     - 0.244, 0.235
+     - 0.83, 0.99
+     - 0.098, 0.086
+     - 0.39, 0.34
+     - 0.244, 0.225
    * - Data
      - 0.889
      - 0.56, 0.66
-     - 0.094, 0.084
-     - 0.28, 0.35
-     - 0.232, 0.221
+     - 0.094, 0.086
+     - 0.28, 0.37
+     - 0.232, 0.223
 
 With weight 1 on every term the mean carrier term, as a function of the
 phase error, has stable zeros at 0 and at half a cycle, because decisions
-on y cannot tell a half turn. The data decisions alone have no restoring
-force beyond about 0.27 cycle. With the weight of 8 on known and edge terms
-the weighted S-curve at K = 1,024 has its only stable zero at 0. At K = 64
-a weak stable zero stays near half a cycle, which the slip correction
-removes (a step of two quarters). A larger weight pulls in no faster,
-because the weighted S-curve is limited by the four pilots in 36 symbols,
-and it raises the noise.
+on y cannot tell a half turn, and the data decisions have no restoring force
+beyond about 0.27 cycle. A pilot weight of 8 removes the zero at half a
+cycle at K = 1,024, but it doubles the measurement noise. The narrow stage
+therefore keeps a weight of 4, and the slip correction removes a lock at
+half a cycle with a step of two quarters.
 
 Loop delay and gains
 ^^^^^^^^^^^^^^^^^^^^
@@ -533,50 +538,55 @@ Loop delay and gains
 An error term reaches the NCO 6 updates after the symbol that it measures:
 the output of fol_mf for a strobe belongs to the symbol four back, the term
 for a symbol is written with the next output, and fol_sync applies it at the
-channel's next sample. Every figure below counts that delay. The gains are
-sums of two powers of two and give exact integer updates in the units of
-the sync slice, so no update is rounded and no integrator drifts.
+channel's next sample. Every figure below counts that delay. The gains give
+exact integer updates in the units of the sync slice, so no update is
+rounded and no integrator drifts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 24 16 60
 
    * - Gain
      - Value
      - Update in record units
-   * - Kp
-     - 3/128
-     - phase += 384·w·ec (2^-24 cycle, ec in 2^-10 cycle)
-   * - Ki
-     - 3/16384
-     - freq += 384·w·ec (2^-32 cycle per sample)
-   * - Kt
+   * - Kp, wide stage
+     - 1/16
+     - phase += 1024·w·ec (2^-24 cycle, ec in 2^-10 cycle)
+   * - Ki, wide stage
+     - 1/1024
+     - freq += 2048·w·ec (2^-32 cycle per sample)
+   * - Kp, narrow stage
      - 3/256
-     - pos += 12·et (2^-19 sample, et in 2^-10 symbol)
+     - phase += 192·w·ec
+   * - Ki, narrow stage
+     - 3/65536
+     - freq += 96·w·ec
+   * - Kt
+     - 1/64
+     - pos += 16·et (2^-19 sample, et in 2^-10 symbol)
    * - w
-     - 8 or 1
-     - a left shift by 3
+     - 1, 2 or 4
+     - a left shift by 0, 1 or 2
 
 Carrier loop
 ^^^^^^^^^^^^
 
-The loop gains Gp and Gi below are Kp and Ki times the mean weighted
-detector gain per symbol. The damping is that of the two slowest closed-loop
-poles of the averaged loop with the delay counted. The pole radius over a
-pilot period is the 36th root of the spectral radius of the update matrices
-of one period, with the weight of every update, and the lead radius is that
-of the lead updates at weight 2. The lead keeps that low weight because the
-frequency error from acquisition ramps the phase over the lead, and a
-weight of 8 turned the ramp into a transient that cost verification sums on
-the model. No lead weight reduces the frequency error much, because 18
-known symbols carry less frequency information than the preamble. The residual phase error comes from the
-same time-varying loop driven by the measured term noise. Quarter-cycle
-excursions per burst come from the mean first-passage time of a first-order
-loop with the measured weighted S-curve to a quarter cycle. For a sine
-S-curve and a barrier of half a cycle this is the standard formula
-T = π²·ρ·I0(ρ)²/(2·BL·T), whose figure is given too.
+The loop gains Gp and Gi are Kp and Ki times the mean weighted detector gain
+per symbol. The damping is that of the two slowest closed-loop poles of the
+averaged loop with the delay counted. The pole radius over a pilot period is
+the 36th root of the spectral radius of the update matrices of one period,
+with the weight of every update. The residual phase error comes from the
+same time-varying loop driven by the measured term noise, and its SNR loss
+is that of the mean of cos φ. Quarter-cycle excursions come from the mean
+first-passage time of a first-order loop with the measured weighted S-curve
+to a quarter cycle. For a sine S-curve and a barrier of half a cycle this is
+the standard formula T = π²·ρ·I0(ρ)²/(2·BL·T), which is given for the narrow
+stage. Pull-in is simulated on the mean S-curve of each class of term,
+noise-free, from a frequency error at the end of the lead, and the share of
+bursts takes a Gaussian error with the RMS of acquisition (0.0022 cycle per
+symbol).
 
-.. list-table::
+.. list-table:: Wide stage
    :header-rows: 1
    :widths: 46 27 27
 
@@ -584,63 +594,100 @@ T = π²·ρ·I0(ρ)²/(2·BL·T), whose figure is given too.
      - K = 1,024
      - K = 64
    * - Gp, Gi per symbol
-     - 0.0303, 2.37e-4
-     - 0.0340, 2.66e-4
-   * - Natural frequency
-     - 0.0154 rad per symbol
-     - 0.0163 rad per symbol
+     - 0.0436, 6.8e-4
+     - 0.0516, 8.1e-4
    * - Damping with the delay
-     - 1.05
-     - 1.14
-   * - Pole radius, averaged loop / pilot period / lead
-     - 0.9875 / 0.9891 / 0.9903
-     - 0.9889 / 0.9899 / 0.9907
+     - 0.90
+     - 1.04
+   * - Pole radius, averaged loop / pilot period
+     - 0.9718 / 0.9701
+     - 0.9720 / 0.9744
    * - Noise bandwidth BL·T
-     - 0.0118
-     - 0.0133
-   * - Residual phase error RMS
-     - 0.038 cycle (13.7°)
-     - 0.033 cycle (12.0°)
+     - 0.021
+     - 0.025
+   * - Residual phase error RMS, SNR loss
+     - 0.033 cycle (12.0°), 0.19 dB
+     - 0.028 cycle (10.2°), 0.14 dB
+   * - Quarter-cycle excursions in the stage (168 symbols)
+     - 9.5e-7
+     - 3.2e-9
+   * - Pull-in peak from 1 and 3 times the acquisition RMS
+     - 0.044 and 0.177 cycle
+     - 0.041 and 0.160 cycle
+   * - Start that reaches a quarter cycle, noise-free
+     - 0.0079 cycle per symbol, 3.1e-4 of bursts
+     - 0.0085 cycle per symbol, 1.2e-4 of bursts
+   * - Start that reaches a quarter less two noise deviations
+     - 0.0067 cycle per symbol, 2.2e-3 of bursts
+     - 0.0073 cycle per symbol, 8.4e-4 of bursts
+   * - Frequency noise RMS per update, and its mean over 32 updates
+     - 4.6e-4, 3.6e-4 cycle per symbol
+     - 4.0e-4, 3.0e-4 cycle per symbol
+   * - Narrow-stage peak phase error from 3 times that mean
+     - 0.077 cycle
+     - 0.058 cycle
+
+.. list-table:: Narrow stage
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Gp, Gi per symbol
+     - 0.0105, 4.1e-5
+     - 0.0125, 4.9e-5
+   * - Natural frequency
+     - 0.0064 rad per symbol
+     - 0.0070 rad per symbol
+   * - Damping with the delay
+     - 0.83
+     - 0.91
+   * - Pole radius, averaged loop / pilot period
+     - 0.9945 / 0.9944
+     - 0.9934 / 0.9932
+   * - Noise bandwidth BL·T
+     - 0.0039
+     - 0.0045
+   * - Residual phase error RMS, SNR loss
+     - 0.015 cycle (5.5°), 0.04 dB
+     - 0.014 cycle (4.8°), 0.03 dB
    * - Loop SNR ρ
-     - 17.5
-     - 22.7
-   * - Quarter-cycle excursions per burst (noise)
-     - 8.0e-6
-     - 2.8e-9
+     - 109
+     - 140
+   * - Quarter-cycle excursions per burst
+     - 2e-39
+     - 1e-51
    * - Standard formula, full cycle, per burst
-     - 2.3e-14
-     - 7.6e-20
+     - 5e-94
+     - 4e-122
    * - Phase lag at the Doppler-rate limit (9.5e-7 cycle per symbol²)
-     - 4.0e-3 cycle
-     - 3.6e-3 cycle
+     - 0.023 cycle
+     - 0.020 cycle
+   * - Phase lag at the reset clamp of 64 (3.0e-8 cycle per symbol²)
+     - 7.3e-4 cycle
+     - 6.1e-4 cycle
    * - Phase lag of a frequency step anywhere in the range
      - 0 (type 2 loop)
      - 0
-   * - Frequency error left after the lead, RMS
-     - 0.0022 cycle per symbol
-     - 0.0022 cycle per symbol
-   * - Pull-in from that RMS: peak phase error, symbols to stay within 10°
-     - 0.069 cycle, 142
-     - 0.060 cycle, 140
-   * - Pull-in from three times that RMS
-     - 0.225 cycle, 249
-     - 0.194 cycle, 212
-   * - Start that reaches a quarter cycle, noise-free
-     - 0.0070 cycle per symbol, 1.3e-3 of bursts
-     - 0.0080 cycle per symbol, 2.1e-4 of bursts
-   * - Start that reaches a quarter cycle less two noise deviations
-     - 0.0053 cycle per symbol, 1.5e-2 of bursts
-     - 0.0061 cycle per symbol, 4.8e-3 of bursts
+   * - Narrow gains from the lead on: start that reaches a quarter cycle
+     - 0.0025 cycle per symbol, 0.26 of bursts
+     - 0.0028 cycle per symbol, 0.19 of bursts
 
-The share of bursts is that of a Gaussian frequency error with the RMS
-left after the lead. The Doppler-rate limit is the largest clamp the
-register can hold (2,047), 2.4 kHz/s at 50 ksym/s. The loop needs no rate
-integrator for it, so ``doppler_rate_max`` loses its use.
+The last row shows why a schedule stays. The narrow stage alone does not
+pull in the frequency error of acquisition, and the lead does not reduce
+it (0.0022 cycle per symbol RMS before and after the lead at any lead
+weight tried), because 18 known symbols carry less frequency information
+than the preamble. One bandwidth wide enough for the pull-in, such as the
+wide stage, costs 0.19 dB over the whole burst. The Doppler-rate limit is
+the largest clamp the register can hold (2,047), 2.4 kHz/s at 50 ksym/s. The
+loop follows it with a lag of 8° and needs no rate integrator, so
+``doppler_rate_max`` loses its use.
 
 Timing loop
 ^^^^^^^^^^^
 
-The specification now states a symbol-clock offset of up to ±100 ppm
+The specification states a symbol-clock offset of up to ±100 ppm
 (interface specification, section Acquisition range), which covers a
 terminal crystal of ±50 ppm and the Doppler of the symbol rate together.
 
@@ -652,23 +699,23 @@ terminal crystal of ±50 ppm and the Doppler of the symbol rate together.
      - K = 1,024
      - K = 64
    * - Gt per symbol, time constant
-     - 0.0032, 310 symbols
-     - 0.0041, 247 symbols
+     - 0.0043, 234 symbols
+     - 0.0056, 180 symbols
    * - Pole radius, averaged loop and pilot period
-     - 0.9967
-     - 0.9958
+     - 0.9956
+     - 0.9942
    * - Noise bandwidth BL·T
-     - 0.0008
-     - 0.0010
-   * - Residual timing error RMS
-     - 0.033 symbol
-     - 0.029 symbol
+     - 0.0011
+     - 0.0014
+   * - Residual timing error RMS, SNR loss
+     - 0.039 symbol, 0.009 dB
+     - 0.032 symbol, 0.006 dB
    * - Half-symbol excursions per burst
-     - 3e-41
-     - 7e-53
+     - 4e-30
+     - 5e-44
    * - Lag at a clock offset of 100 ppm
-     - 0.031 symbol
-     - 0.025 symbol
+     - 0.023 symbol
+     - 0.018 symbol
    * - Drift of 100 ppm over the burst, without the loop
      - 0.24 symbol
      - 0.024 symbol
@@ -678,10 +725,10 @@ Slip correction and pilot verification
 
 A single group of four pilots is too weak to decide a slip at the
 operating point. Its vector has a mean of 3.3 standard deviations per part
-at K = 1,024, so a single group finds 3/16 cycle or more on noise about
-once in 400 groups, in about one K = 1,024 burst of six. The leaky sum with decay 1/2
-carries the evidence of about three groups. A slip to a quarter cycle moves
-its angle to 45° at the first group after the slip and to 72° at the
+at K = 1,024, and a single group found 3/16 cycle or more on 5.1e-3 of the
+groups measured, a third of the K = 1,024 bursts. The leaky sum with decay
+1/2 carries the evidence of about three groups. A slip to a quarter cycle
+moves its angle to 45° at the first group after the slip and to 72° at the
 second, where the correction fires, so a slip costs at most two group
 spacings (72 symbols).
 
@@ -693,20 +740,20 @@ spacings (72 symbols).
      - K = 1,024
      - K = 64
    * - Group vector mean over its spread per part
-     - 3.28
-     - 3.78
+     - 3.27
+     - 3.96
    * - False corrections per group / per burst
-     - 1.5e-7 / 9.6e-6
-     - 1.4e-9 / 7.0e-9
+     - 1.6e-7 / 1.0e-5
+     - 2.3e-10 / 1.2e-9
    * - Groups from a quarter-cycle slip to its correction
      - 2
      - 2
    * - Real bursts dropped by pilot verification
-     - 5.1e-4
-     - 7.7e-5
+     - 4.5e-7
+     - 1.4e-9
    * - Noise tracks kept by pilot verification
-     - 1.3e-2
-     - 9.3e-3
+     - 0.14
+     - 0.11
    * - Symbols from the first data symbol to the decision
      - 176
      - 176
@@ -714,28 +761,27 @@ spacings (72 symbols).
 A noise track is brought to the same level as a burst by the per-burst
 gain, so its group vectors have the spread of the whole input power. With
 pilot verification a noise commit that passes the lead blinds its channel
-for about 470 samples instead of a whole burst, which lets the lead
-threshold move toward fewer misses. The detection budget above has not yet
-been redone with it.
+for about 470 samples instead of a whole burst in 86 % of the cases, which
+lets the lead threshold move toward fewer misses. The detection budget
+above has not yet been redone with it.
 
 Verdict
 ^^^^^^^
 
-Noise alone meets the slip bound of 1e-4 per detected burst at both points.
-At K = 1,024 the quarter-cycle excursions (8.0e-6) and the false
-corrections (9.6e-6) add to about 1.8e-5 per burst. The pull-in from the
-frequency error that acquisition hands over does not meet it: 1.3e-3 to
-1.5e-2 of the K = 1,024 bursts, and 2.1e-4 to 4.8e-3 at K = 64, reach a
-quarter cycle while the loop pulls in. Each of these is corrected within
-two groups, so it costs up to 72 symbols rather than the burst, but it
-counts as a slip. A wider loop pulls in faster and raises the noise
-excursions by more (Kp = 1/32, Ki = 1/4096 gives 6.7e-3 excursions per
-burst), and the lead does not reduce the frequency error. The bound
-needs a handover error of about 0.0014 cycle per symbol RMS. The preamble
-alone is near its Cramér-Rao bound at 0.002, while the bound over the
-preamble and the lead together, which share one phase reference, is about
-0.0009. A data-aided frequency estimate over both at the end of the lead is
-therefore the next step, and the RTL stage must plan for it in fol_mf.
+The noise meets the slip bound of 1e-4 per detected burst at both points.
+At K = 1,024 the false corrections (1.0e-5) and the excursions of the wide
+stage (9.5e-7) dominate, and the narrow stage adds nothing measurable. The
+loops cost about 0.05 dB in the narrow stage and 0.2 dB in the wide one,
+which covers 7 % of a K = 1,024 burst and most of a K = 64 burst. The
+pull-in does not meet the bound: 3.1e-4 to 2.2e-3 of the K = 1,024 bursts
+and 1.2e-4 to 8.4e-4 at K = 64 reach a quarter cycle in the wide stage.
+Each of these is corrected within two groups, so it costs up to 72 symbols
+rather than the burst, but it counts as a slip. The bound needs a handover
+error of about 0.0017 cycle per symbol RMS. The preamble alone is near its
+Cramér-Rao bound at 0.002, while the bound over the preamble and the lead
+together, which share one phase reference, is about 0.0009. A data-aided
+frequency estimate over both at the end of the lead is therefore the next
+step.
 
 Area
 ~~~~

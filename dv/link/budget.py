@@ -9,17 +9,25 @@ import numpy as np
 
 import common
 from common import burst, channel, frontend
+from model import gmsk
 
 # Operating points: ideal synchronization at BER 1e-4 plus 0.5 dB
 OPERATING_POINT = {1024: 4.50, 64: 7.80}
 
 # Loop constants per symbol update, each a sum of at most two powers of two
-CARRIER_KP = Fraction(3, 128)
-CARRIER_KI = Fraction(3, 16384)
-TIMING_KT = Fraction(3, 256)
-PILOT_WEIGHT = 8
-LEAD_WEIGHT = 2
-LEAD_FREQ_WEIGHT = 2
+CARRIER_KP = Fraction(3, 256)
+CARRIER_KI = Fraction(3, 65536)
+TIMING_KT = Fraction(1, 64)
+PILOT_WEIGHT = 4
+LEAD_WEIGHT = 1
+LEAD_FREQ_WEIGHT = 1
+
+# Wide stage up to the end of a pilot group, at the gains of the earlier
+# loops' first stage
+WIDE_KP = Fraction(1, 16)
+WIDE_KI = Fraction(1, 1024)
+WIDE_PILOT_WEIGHT = 2
+SWITCH_GROUP = 4
 
 # Matched-filter delay from the symbol an error term measures to the first
 # sample it corrects, in symbol updates
@@ -33,7 +41,7 @@ SLIP_THRESHOLD = 3 / 16
 # Pilot verification: real part of the sum over the first groups against a
 # fraction of its noise-free value
 VERIFY_GROUPS = 4
-VERIFY_FRACTION = 0.5
+VERIFY_FRACTION = 0.25
 
 # Specification limits
 FREQ_RANGE = 0.02
@@ -146,12 +154,15 @@ def period_radius(schedule, delay):
 
 
 def noise_run(schedule, gain_p, gain_i, delay, rng, periods=2000):
-    """RMS loop error of the linear loop; schedule holds (detector gain, weighted noise) per update."""
+    """RMS loop error, RMS frequency and RMS of the frequency averaged over 32 updates.
+
+    schedule holds (detector gain, weighted noise) per update.
+    """
     gains = np.array([g for g, _ in schedule])
     noises = np.array([n for _, n in schedule])
     error = [0.0] * (delay + 1)
     freq = 0.0
-    values = []
+    values, freqs = [], []
     for _ in range(periods):
         draws = rng.standard_normal(len(schedule)) * noises
         for gain, noise in zip(gains, draws):
@@ -159,7 +170,11 @@ def noise_run(schedule, gain_p, gain_i, delay, rng, periods=2000):
             freq -= gain_i * measured
             error = [error[0] + freq - gain_p * measured] + error[:-1]
             values.append(error[0])
-    return float(np.std(values[len(schedule) * 50:]))
+            freqs.append(freq)
+    skip = len(schedule) * 50
+    freqs = np.array(freqs[skip:])
+    means = freqs[:len(freqs) // 32 * 32].reshape(-1, 32).mean(axis=1)
+    return float(np.std(values[skip:])), float(np.std(freqs)), float(np.std(means))
 
 
 def loop_response(gain_p, gain_i, delay, length=4000):
@@ -217,6 +232,18 @@ def passage_time(curve, rho, bandwidth, barrier):
     return rho / (4 * bandwidth) * np.sum((outer[1:] + outer[:-1]) / 2 * np.diff(x))
 
 
+def phase_loss(sigma):
+    """Loss in dB of the mean amplitude cos(phi) for a Gaussian phase error of sigma cycles."""
+    return -20 * math.log10(math.exp(-(2 * math.pi * sigma) ** 2 / 2))
+
+
+def timing_loss(sigma, rng):
+    """Loss in dB of the mean h0 autocorrelation for a Gaussian timing error of sigma symbols."""
+    offsets = np.abs(rng.normal(0.0, sigma, 400))
+    peak = gmsk.pulse_correlation(0.0)
+    return -20 * math.log10(np.mean([gmsk.pulse_correlation(x) for x in offsets]) / peak)
+
+
 def q_func(x):
     return 0.5 * math.erfc(x / math.sqrt(2))
 
@@ -229,7 +256,8 @@ def table(title, rows):
 
 
 def main():
-    global CARRIER_KP, CARRIER_KI, TIMING_KT, PILOT_WEIGHT, LEAD_WEIGHT, LEAD_FREQ_WEIGHT
+    global CARRIER_KP, CARRIER_KI, TIMING_KT, PILOT_WEIGHT, LEAD_WEIGHT, LEAD_FREQ_WEIGHT, WIDE_KP, WIDE_KI
+    global WIDE_PILOT_WEIGHT
     parser = argparse.ArgumentParser(description="Loop budget of the carrier and timing loops")
     parser.add_argument("--bursts", type=int, default=3, help="K = 1,024 bursts per offset of the S-curves")
     parser.add_argument("--seed", type=int, default=1)
@@ -240,10 +268,13 @@ def main():
     parser.add_argument("--lead-weight", type=int, default=LEAD_WEIGHT, help="lead weight of the carrier loop")
     parser.add_argument("--lead-freq-weight", type=int, default=LEAD_FREQ_WEIGHT,
                         help="lead weight of the carrier loop's frequency path")
+    parser.add_argument("--wide", help="wide-stage Kp, Ki and pilot weight, comma-separated fractions")
     parser.add_argument("--k", type=int, choices=sorted(OPERATING_POINT), action="append", help="burst lengths")
     args = parser.parse_args()
     CARRIER_KP, CARRIER_KI, TIMING_KT = float(args.kp), float(args.ki), float(args.kt)
     PILOT_WEIGHT, LEAD_WEIGHT, LEAD_FREQ_WEIGHT = args.weight, args.lead_weight, args.lead_freq_weight
+    if args.wide:
+        WIDE_KP, WIDE_KI, WIDE_PILOT_WEIGHT = (Fraction(v) for v in args.wide.split(","))
     rng = np.random.default_rng(args.seed)
     print(f"loop budget: level {common.LEVEL:.0f} LSB, {args.bursts} bursts per offset, seed {args.seed}", flush=True)
 
@@ -324,8 +355,8 @@ def main():
                                     LOOP_DELAY)
         lead_gain = LEAD_WEIGHT * gain_c["known"]
         lead_pole = period_radius([(kp * lead_gain, ki * LEAD_FREQ_WEIGHT * gain_c["known"])], LOOP_DELAY)
-        sigma = noise_run([(weight[kd] * gain_c[kd], weight[kd] * noise_c[kd]) for kd in period], kp, ki,
-                          LOOP_DELAY, rng)
+        sigma, _, _ = noise_run([(weight[kd] * gain_c[kd], weight[kd] * noise_c[kd]) for kd in period], kp, ki,
+                                LOOP_DELAY, rng)
         omega_n = math.sqrt(gi)
         rho = 1 / (2 * math.pi * sigma) ** 2
         curve_x = 2 * math.pi * phases
@@ -397,6 +428,7 @@ def main():
                   ("noise bandwidth BL·T of the average loop", f"{bandwidth:.4f}"),
                   ("residual phase error RMS over a pilot period", f"{sigma:.4f} cycle ({360 * sigma:.1f} degrees)"),
                   ("loop SNR rho", f"{rho:.1f}"),
+                  ("SNR loss from the residual phase error", f"{phase_loss(sigma):.2f} dB"),
                   ("quarter-cycle excursions per burst", f"{symbols / quarter:.2e} (mean time {quarter:.3g} symbols)"),
                   ("standard formula, full cycle, per burst", f"{symbols / standard:.2e}"),
                   ("weight 1, half-cycle symmetry (rho / 4), per burst", f"{symbols / dd_standard:.2e}"),
@@ -413,12 +445,79 @@ def main():
                  ("start that reaches a quarter less two deviations", f"{limits[1]:.4f} cycle per symbol, "
                   f"{pull_slips[1]:.2e} of bursts")])
 
+        # Wide stage up to the switch, and the frequency that the switch hands over
+        wide_weight = {"known": WIDE_PILOT_WEIGHT, "edge": WIDE_PILOT_WEIGHT, "data": 1}
+        wide_kp, wide_ki = float(WIDE_KP), float(WIDE_KI)
+        wide_gain = sum(share[kd] * wide_weight[kd] * gain_c[kd] for kd in share)
+        wide_response, wide_poles = loop_response(wide_kp * wide_gain, wide_ki * wide_gain, LOOP_DELAY)
+        wide_bandwidth = 0.5 * np.sum(wide_response ** 2)
+        wide_zeta, wide_radius = damping(wide_poles)
+        wide_period = period_radius([(wide_kp * wide_weight[kd] * gain_c[kd], wide_ki * wide_weight[kd] * gain_c[kd])
+                                     for kd in period], LOOP_DELAY)
+        wide_sigma, wide_freq, wide_mean = noise_run(
+            [(wide_weight[kd] * gain_c[kd], wide_weight[kd] * noise_c[kd]) for kd in period], wide_kp, wide_ki,
+            LOOP_DELAY, rng)
+        wide_rho = 1 / (2 * math.pi * wide_sigma) ** 2
+        wide_curve = np.array([sum(share[kd] * wide_weight[kd] * carrier_curve[kd][n] for kd in share)
+                               for n in range(len(phases))]) / wide_gain
+
+        def wide_shape(x):
+            return 2 * math.pi * np.interp(x, curve_x, wide_curve)
+
+        wide_quarter = passage_time(wide_shape, wide_rho, wide_bandwidth, math.pi / 2)
+        stage = min(SWITCH_GROUP * spacing, profile.num_syms) + profile.lead_len
+
+        def wide_pull(start):
+            phase_err, freq_err, peak = 0.0, start, 0.0
+            history = [0.0] * LOOP_DELAY
+            for kind in kinds[:lead_terms + SWITCH_GROUP * spacing]:
+                scale = 1 if kind == "lead" else wide_weight[kind]
+                term = scale * np.interp(((history[0] + 0.5) % 1) - 0.5, phases,
+                                         carrier_curve["known" if kind == "lead" else kind])
+                history = history[1:] + [phase_err]
+                freq_err -= wide_ki * term
+                phase_err += freq_err - wide_kp * term
+                peak = max(peak, abs(phase_err))
+            return peak, freq_err
+
+        wide_peaks = [wide_pull(start) for start in (ACQ_FREQ_RMS, 3 * ACQ_FREQ_RMS)]
+        wide_limits = []
+        for margin in (0.0, 2 * wide_sigma):
+            low, high = 0.0, FREQ_RANGE
+            for _ in range(30):
+                middle = (low + high) / 2
+                low, high = (middle, high) if wide_pull(middle)[0] < 0.25 - margin else (low, middle)
+            wide_limits.append(low)
+        wide_slips = [2 * q_func(limit / ACQ_FREQ_RMS) for limit in wide_limits]
+        handed = math.sqrt(wide_mean ** 2 + wide_peaks[0][1] ** 2)
+        narrow_peak = pull_in(3 * handed)[1]
+        table(f"K = {k}: wide stage to pilot group {SWITCH_GROUP}, Kp {wide_kp:.4f}, Ki {wide_ki:.3e}, pilot weight "
+              f"{WIDE_PILOT_WEIGHT}, lead weight 1", [
+                  ("loop gains Gp, Gi per symbol", f"{wide_kp * wide_gain:.4f}, {wide_ki * wide_gain:.3e}"),
+                  ("damping with the delay", f"{wide_zeta:.2f}"),
+                  ("pole radius, averaged loop and pilot period", f"{wide_radius:.4f}, {wide_period:.4f}"),
+                  ("noise bandwidth BL·T", f"{wide_bandwidth:.4f}"),
+                  ("residual phase error RMS", f"{wide_sigma:.4f} cycle ({360 * wide_sigma:.1f} degrees)"),
+                  ("SNR loss from the residual phase error", f"{phase_loss(wide_sigma):.2f} dB"),
+                  ("quarter-cycle excursions in the stage", f"{stage / wide_quarter:.2e} ({stage} symbols)"),
+                  ("pull-in from 1 and 3 times the acquisition RMS, peak",
+                   f"{wide_peaks[0][0]:.3f} and {wide_peaks[1][0]:.3f} cycle"),
+                  ("start that reaches a quarter cycle, noise-free",
+                   f"{wide_limits[0]:.4f} cycle per symbol, {wide_slips[0]:.2e} of bursts"),
+                  ("start that reaches a quarter less two deviations",
+                   f"{wide_limits[1]:.4f} cycle per symbol, {wide_slips[1]:.2e} of bursts"),
+                  ("frequency noise RMS, per update and averaged over 32",
+                   f"{wide_freq:.2e} and {wide_mean:.2e} cycle per symbol"),
+                  ("frequency handed to the narrow stage, RMS", f"{handed:.2e} cycle per symbol"),
+                  ("narrow-stage peak phase error from 3 times that", f"{narrow_peak:.3f} cycle"),
+              ])
+
         # Timing loop, first order
         t_gain, _, t_curve = results[("timing", "every term at weight 1")]
         gt = TIMING_KT * t_gain
         t_response, t_poles = first_order_response(gt, LOOP_DELAY)
         t_bandwidth = 0.5 * np.sum(t_response ** 2)
-        t_sigma = noise_run([(gain_t[kd], noise_t[kd]) for kd in period], float(TIMING_KT), 0.0, LOOP_DELAY, rng)
+        t_sigma, _, _ = noise_run([(gain_t[kd], noise_t[kd]) for kd in period], float(TIMING_KT), 0.0, LOOP_DELAY, rng)
         t_period_pole = period_radius([(float(TIMING_KT) * gain_t[kd], 0.0) for kd in period], LOOP_DELAY)
         t_rho = 1 / (2 * math.pi * t_sigma) ** 2
 
@@ -432,6 +531,7 @@ def main():
             ("pole radius per update over a pilot period", f"{t_period_pole:.4f}"),
             ("noise bandwidth BL·T", f"{t_bandwidth:.4f}"),
             ("residual timing error RMS over a pilot period", f"{t_sigma:.4f} symbol"),
+            ("SNR loss from the residual timing error", f"{timing_loss(t_sigma, rng):.3f} dB"),
             ("half-symbol excursions per burst", f"{symbols / half:.2e} (mean time {half:.3g} symbols)"),
             ("lag at a clock offset of 100 ppm", f"{CLOCK_PPM / gt:.4f} symbol"),
             ("drift of 100 ppm over the burst", f"{CLOCK_PPM * symbols:.3f} symbol"),
