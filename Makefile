@@ -9,7 +9,7 @@ LEAN_PARAMS := -GFADE_EN=0 -GMAXSTAR_EN=0
 YOSYS_LEAN := -G FADE_EN=0 -G MAXSTAR_EN=0
 
 .PHONY: all ci lint lint-default lint-lean elab elab-default elab-lean test coverage model-test clean \
-	link link-fixed link-sync link-sync-paired link-fade link-acq link-acq-early link-acq-paired link-acq-behind link-level link-budget
+	link link-fixed link-sync link-sync-paired link-fade link-acq link-acq-early link-acq-paired link-acq-behind link-level link-budget link-track-paired
 
 all: ci
 
@@ -185,6 +185,12 @@ link-sync-paired:
 
 link-budget:
 	$(PYTHON) dv/link/budget.py
+
+# Pilot-anchored loops on a copy of the model, paired with the present loops
+TRACK_ARGS ?=
+
+link-track-paired:
+	$(PYTHON) dv/link/track.py --jobs $(JOBS) $(TRACK_ARGS)
 
 link-fade:
 	$(PYTHON) dv/link/fade.py --jobs $(JOBS) $(LINK_ARGS)
