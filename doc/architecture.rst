@@ -550,6 +550,14 @@ steps. Decoding stops at the header's iteration limit, or from the second
 iteration on when the outer decisions pass the CRC and equal those of the
 previous iteration.
 
+fol_jobq itself holds the queue, the working banks and their ownership. Its
+two submodules run the jobs. fol_jobq_head takes the entry at the head of the
+queue through bank claim, fetch (fol_jobq_fetch issues the reads), ring-space
+return and header check, and hands it on to fol_jobq_decode. fol_jobq_decode
+keeps a 4-entry result order queue, starts the decoder's halves, counts the
+iterations and loads each result. A job that fails or is aborted before its
+decoding goes through the order queue too, so results leave in arrival order.
+
 fol_siso is one sliding-window max-log-MAP engine with eight add-compare-select
 units, window 32 and a dummy backward warm-up of 32 steps. The inner half runs
 the four-state trellis of the Laurent main pulse at 1.5 cycles per step, two

@@ -28,6 +28,28 @@ package fol_jobq_pkg;
   localparam int ORD_PTR_W = $clog2(ORD_DEPTH);
   localparam int ORD_CNT_W = $clog2(ORD_DEPTH + 1);
 
+  // Queue head states
+  typedef enum logic [3:0] {
+    HEAD_IDLE,
+    HEAD_READ,
+    HEAD_WAIT_BANK,
+    HEAD_BASE,
+    HEAD_ADDR,
+    HEAD_FETCH,
+    HEAD_RETURN,
+    HEAD_ORDER
+  } head_state_e;
+
+  // Decode states
+  typedef enum logic [2:0] {
+    DEC_IDLE,
+    DEC_INNER_START,
+    DEC_INNER,
+    DEC_WAIT_BANK,
+    DEC_OUTER,
+    DEC_FINISH
+  } dec_state_e;
+
   // Queue entry fields kept in RAM; the channel and aborted flag stay in flops
   typedef struct packed {
     logic [RING_OFF_W-1:0] hdr_off;
@@ -38,9 +60,9 @@ package fol_jobq_pkg;
 
   // Header fields that go into the result
   typedef struct packed {
-    logic [15:0]      snr;
-    logic [15:0]      freq;
-    logic [15:0]      timing;
+    logic [15:0] snr;
+    logic [15:0] freq;
+    logic [15:0] timing;
   } res_info_t;
 
   // Decoder and result fields of a fetched job
@@ -103,6 +125,12 @@ package fol_jobq_pkg;
     return job;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Abort match on a channel
+  function automatic logic abort_hit(input logic valid, input logic [CH_W-1:0] abort_ch,
+                                     input logic [CH_W-1:0] ch);
+    return valid && (abort_ch == ch);
+  endfunction
 
   // Configuration fields read by fol_jobq
   typedef struct packed {

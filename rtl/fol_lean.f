@@ -33,6 +33,8 @@ rtl/fol_siso.sv
 rtl/fol_ilv.sv
 rtl/fol_out.sv
 rtl/fol_jobq_fetch.sv
+rtl/fol_jobq_head.sv
+rtl/fol_jobq_decode.sv
 rtl/fol_ilv_chk.sv
 rtl/fol_siso_acs.sv
 rtl/fol_siso_ctrl.sv

@@ -68,6 +68,6 @@ bind fol_jobq fol_jobq_sva u_sva (
     .i_job        (i_job),
     .i_abort_valid(i_abort_valid),
     .i_abort_ch   (i_abort_ch),
-    .i_res_load   (res_load),
-    .i_res        (res_nxt)
+    .i_res_load   (u_decode.res_load),
+    .i_res        (u_decode.res_nxt)
 );

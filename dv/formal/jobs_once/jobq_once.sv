@@ -189,29 +189,25 @@ module jobq_once_fv
 
   // Induction lemmas: the jobs held in each stage are numbered in order,
   // the oldest in the result register and the newest in the queue
-  localparam logic [3:0] HEAD_IDLE = 4'd0;
-  localparam logic [3:0] HEAD_READ = 4'd1;
-  localparam logic [2:0] DEC_IDLE = 3'd0;
-
-  assign res_in = u_jobq.res_valid_r;
-  assign dec_in = u_jobq.dec_r != DEC_IDLE;
-  assign head_in = u_jobq.head_r != HEAD_IDLE && u_jobq.head_r != HEAD_READ;
+  assign res_in = u_jobq.u_decode.res_valid_r;
+  assign dec_in = u_jobq.u_decode.dec_r != DEC_IDLE;
+  assign head_in = u_jobq.u_head.head_r != HEAD_IDLE && u_jobq.u_head.head_r != HEAD_READ;
   assign at_res = res_cnt_r;
   assign at_dec = at_res + SEQ_W'(res_in);
   assign at_ord = at_dec + SEQ_W'(dec_in);
-  assign at_head = at_ord + SEQ_W'(u_jobq.ord_cnt_r);
+  assign at_head = at_ord + SEQ_W'(u_jobq.u_decode.ord_cnt_r);
   assign at_queue = at_head + SEQ_W'(head_in);
   assign read_entry = u_jobq.u_queue_ram.g_flops.rdata_r;
   assign pick_queued = (i_pick - at_queue) < SEQ_W'(u_jobq.q_cnt_r);
 
 `ifndef FOL_BMC
   l_states :
-  assert property (@(posedge i_clk) !i_rst_n || (u_jobq.head_r <= 4'd7 && u_jobq.dec_r <= 3'd5 &&
-                   u_jobq.ord_cnt_r <= 3'd4 && u_jobq.q_cnt_r <= DEPTH));
+  assert property (@(posedge i_clk) !i_rst_n || (u_jobq.u_head.head_r <= 4'd7 && u_jobq.u_decode.dec_r <= 3'd5 &&
+                   u_jobq.u_decode.ord_cnt_r <= 3'd4 && u_jobq.q_cnt_r <= DEPTH));
 
   l_pointers :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   (u_jobq.ord_wr_ptr_r == u_jobq.ord_rd_ptr_r + 2'(u_jobq.ord_cnt_r) &&
+                   (u_jobq.u_decode.ord_wr_ptr_r == u_jobq.u_decode.ord_rd_ptr_r + 2'(u_jobq.u_decode.ord_cnt_r) &&
                     u_jobq.q_wr_ptr_r == u_jobq.q_rd_ptr_r + $clog2(
       DEPTH
   )'(u_jobq.q_cnt_r)));
@@ -221,22 +217,22 @@ module jobq_once_fv
 
   l_res :
   assert property (@(posedge i_clk) !i_rst_n || !res_in ||
-                   (u_jobq.res_r.seq == at_res &&
-                    (at_res != i_pick || (pick_seen_r && u_jobq.res_r.ch == pick_ch_r))));
+                   (u_jobq.u_decode.res_r.seq == at_res &&
+                    (at_res != i_pick || (pick_seen_r && u_jobq.u_decode.res_r.ch == pick_ch_r))));
 
   l_dec :
   assert property (@(posedge i_clk) !i_rst_n || !dec_in ||
-                   (u_jobq.dec_seq_r == at_dec &&
-                    (at_dec != i_pick || (pick_seen_r && u_jobq.dec_ch_r == pick_ch_r))));
+                   (u_jobq.u_decode.dec_seq_r == at_dec &&
+                    (at_dec != i_pick || (pick_seen_r && u_jobq.u_decode.dec_ch_r == pick_ch_r))));
 
   l_head :
   assert property (@(posedge i_clk) !i_rst_n || !head_in ||
-                   (u_jobq.cur_r.seq == at_head &&
-                    (at_head != i_pick || (pick_seen_r && u_jobq.cur_ch_r == pick_ch_r))));
+                   (u_jobq.u_head.cur_r.seq == at_head &&
+                    (at_head != i_pick || (pick_seen_r && u_jobq.u_head.cur_ch_r == pick_ch_r))));
 
   for (genvar k = 0; k < DEPTH; k++) begin : g_read
     l_read :
-    assert property (@(posedge i_clk) !i_rst_n || u_jobq.head_r != HEAD_READ ||
+    assert property (@(posedge i_clk) !i_rst_n || u_jobq.u_head.head_r != HEAD_READ ||
                      u_jobq.q_rd_ptr_r != $clog2(
         DEPTH
     )'(k) || (u_jobq.q_cnt_r != '0 && read_entry.seq == at_queue &&
@@ -245,12 +241,12 @@ module jobq_once_fv
 
   for (genvar k = 0; k < 4; k++) begin : g_ord
     logic [1:0] pos;
-    assign pos = 2'(k) - u_jobq.ord_rd_ptr_r;
+    assign pos = 2'(k) - u_jobq.u_decode.ord_rd_ptr_r;
     l_ord :
-    assert property (@(posedge i_clk) !i_rst_n || 3'(pos) >= u_jobq.ord_cnt_r ||
-                     (u_jobq.ord_r[k].seq == at_ord + SEQ_W'(pos) &&
+    assert property (@(posedge i_clk) !i_rst_n || 3'(pos) >= u_jobq.u_decode.ord_cnt_r ||
+                     (u_jobq.u_decode.ord_r[k].seq == at_ord + SEQ_W'(pos) &&
                       (at_ord + SEQ_W'(pos) != i_pick ||
-                       (pick_seen_r && u_jobq.ord_r[k].ch == pick_ch_r))));
+                       (pick_seen_r && u_jobq.u_decode.ord_r[k].ch == pick_ch_r))));
   end
 
   for (genvar k = 0; k < DEPTH; k++) begin : g_queue
@@ -277,24 +273,24 @@ module jobq_once_fv
 
   l_res_abort :
   assert property (@(posedge i_clk) !i_rst_n || !res_in || at_res != i_pick ||
-                   (u_jobq.res_r.status == STATUS_ABORTED) == pick_abort_r);
+                   (u_jobq.u_decode.res_r.status == STATUS_ABORTED) == pick_abort_r);
 
   l_dec_abort :
   assert property (@(posedge i_clk) !i_rst_n || !dec_in || at_dec != i_pick ||
-                   u_jobq.dec_abort_r == pick_abort_r);
+                   u_jobq.u_decode.dec_abort_r == pick_abort_r);
 
   l_head_abort :
   assert property (@(posedge i_clk) !i_rst_n || !head_in || at_head != i_pick ||
-                   u_jobq.cur_abort_r == pick_abort_r);
+                   u_jobq.u_head.cur_abort_r == pick_abort_r);
 
   for (genvar k = 0; k < 4; k++) begin : g_ord_abort
     logic [1:0] pos;
-    assign pos = 2'(k) - u_jobq.ord_rd_ptr_r;
+    assign pos = 2'(k) - u_jobq.u_decode.ord_rd_ptr_r;
     l_ord_abort :
-    assert property (@(posedge i_clk) !i_rst_n || 3'(pos) >= u_jobq.ord_cnt_r ||
+    assert property (@(posedge i_clk) !i_rst_n || 3'(pos) >= u_jobq.u_decode.ord_cnt_r ||
                      at_ord + SEQ_W'(pos) != i_pick ||
-                     (u_jobq.ord_abort_r[k] ||
-                      (!u_jobq.ord_r[k].in_bank && u_jobq.ord_r[k].status == STATUS_ABORTED)) ==
+                     (u_jobq.u_decode.ord_abort_r[k] ||
+                      (!u_jobq.u_decode.ord_r[k].in_bank && u_jobq.u_decode.ord_r[k].status == STATUS_ABORTED)) ==
                      pick_abort_r);
   end
 
@@ -308,7 +304,7 @@ module jobq_once_fv
         u_jobq.q_abort_r[k] == pick_abort_r);
 
     l_read_abort :
-    assert property (@(posedge i_clk) !i_rst_n || u_jobq.head_r != HEAD_READ ||
+    assert property (@(posedge i_clk) !i_rst_n || u_jobq.u_head.head_r != HEAD_READ ||
                      u_jobq.q_rd_ptr_r != $clog2(
         DEPTH
     )'(k) || at_queue != i_pick || u_jobq.q_abort_r[k] == pick_abort_r);
@@ -387,8 +383,8 @@ module jobq_once_fv
   // answers above and at most two iterations, a job that stays past the limit never
   // reaches its result
   always_ff @(posedge i_clk) begin
-    dec_prev_r <= u_jobq.dec_r;
-    if (!i_rst_n || u_jobq.dec_r == DEC_IDLE || u_jobq.dec_r != dec_prev_r) begin
+    dec_prev_r <= u_jobq.u_decode.dec_r;
+    if (!i_rst_n || u_jobq.u_decode.dec_r == DEC_IDLE || u_jobq.u_decode.dec_r != dec_prev_r) begin
       dec_stay_r <= '0;
     end else if (dec_stay_r != '1) begin
       dec_stay_r <= dec_stay_r + 1'b1;

@@ -61,15 +61,15 @@ spill_cover: smtbmc yices
 dp_range_bmc: smtbmc yices
 
 [script]
-jobq: read_slang -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
-jobq_bmc: read_slang -D FOL_BMC -D FOL_NO_ABORT -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
-jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D FOL_NO_ABORT -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
+jobq: read_slang -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq_head.sv fol_jobq_decode.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq_bmc: read_slang -D FOL_BMC -D FOL_NO_ABORT -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq_head.sv fol_jobq_decode.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
+jobq_live: read_slang -D FOL_BMC -D FOL_LIVE -D FOL_NO_ABORT -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq_head.sv fol_jobq_decode.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv -G DEPTH=2
 jobq: prep -top jobq_once_fv
 jobq_bmc: prep -top jobq_once_fv
 jobq_live: prep -top jobq_once_fv
-jobq_cover: read_slang -D FOL_BMC -D FOL_COVER -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq_cover: read_slang -D FOL_BMC -D FOL_COVER -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq_head.sv fol_jobq_decode.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
 jobq_cover: prep -top jobq_once_fv
-jobq_abort_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
+jobq_abort_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_jobq_pkg.sv fol_ram_sp.sv fol_ram_1r1w.sv fol_jobq_fetch.sv fol_jobq_head.sv fol_jobq_decode.sv fol_jobq.sv jobq_once.sv --top jobq_once_fv
 jobq_abort_bmc: prep -top jobq_once_fv
 out: read_slang -D SYNTHESIS fol_pkg.sv fol_regs_pkg.sv fol_out_pkg.sv fol_out.sv out_once.sv --top out_once_fv
 out_bmc: read_slang -D FOL_BMC -D SYNTHESIS fol_pkg.sv fol_regs_pkg.sv fol_out_pkg.sv fol_out.sv out_once.sv --top out_once_fv
@@ -113,10 +113,20 @@ jobq_live: ../../../rtl/fol_ram_1r1w.sv
 jobq_cover: ../../../rtl/fol_ram_1r1w.sv
 jobq_abort_bmc: ../../../rtl/fol_ram_1r1w.sv
 jobq: ../../../rtl/fol_jobq_fetch.sv
+jobq: ../../../rtl/fol_jobq_head.sv
+jobq: ../../../rtl/fol_jobq_decode.sv
 jobq_bmc: ../../../rtl/fol_jobq_fetch.sv
+jobq_bmc: ../../../rtl/fol_jobq_head.sv
+jobq_bmc: ../../../rtl/fol_jobq_decode.sv
 jobq_live: ../../../rtl/fol_jobq_fetch.sv
+jobq_live: ../../../rtl/fol_jobq_head.sv
+jobq_live: ../../../rtl/fol_jobq_decode.sv
 jobq_cover: ../../../rtl/fol_jobq_fetch.sv
+jobq_cover: ../../../rtl/fol_jobq_head.sv
+jobq_cover: ../../../rtl/fol_jobq_decode.sv
 jobq_abort_bmc: ../../../rtl/fol_jobq_fetch.sv
+jobq_abort_bmc: ../../../rtl/fol_jobq_head.sv
+jobq_abort_bmc: ../../../rtl/fol_jobq_decode.sv
 jobq: ../../../rtl/fol_jobq.sv
 jobq_bmc: ../../../rtl/fol_jobq.sv
 jobq_live: ../../../rtl/fol_jobq.sv

@@ -145,7 +145,7 @@ PROOFS = {
     },
     "M77": {
         "module": "fol_jobq",
-        "unmatched": ["u_fetch.err_r", "u_fetch.o_err", "fetch_err"],
+        "unmatched": ["u_head.u_fetch.err_r", "u_head.u_fetch.o_err", "u_head.fetch_err"],
         "observers": [
             "(* keep *) logic err_live;",
             "assign err_live = busy_r && err_r;",

@@ -968,6 +968,8 @@ def test_jobq():
             rtl / "fol_ram_sp.sv",
             rtl / "fol_ram_1r1w.sv",
             rtl / "fol_jobq_fetch.sv",
+            rtl / "fol_jobq_head.sv",
+            rtl / "fol_jobq_decode.sv",
             rtl / "fol_jobq.sv",
             Path(__file__).parent / "fol_jobq_tb.sv",
         ],
