@@ -1659,12 +1659,12 @@ mutant, where it fails.
        later. Without the bypass, a repeat at pi(j) = pi(j - 1) is only
        caught at a later j.
    * - M67
-     - fol_jobq ``ord_abort_r``
+     - fol_jobq_decode ``ord_abort_r``
      - Killed by the new unit test ``abort_mark_survives_later_entry``,
        which aborts a job waiting in the second bank and then lets a
        spill-error job join the order list before it.
    * - M71
-     - fol_jobq ``outer_seen_r``
+     - fol_jobq_decode ``outer_seen_r``
      - Killed by the new unit test ``outer_done_before_half_done``, whose
        engine stand-in raises ``i_outer_done`` one to three cycles before
        ``i_half_done``. The mutant forgets the early result, and no job
@@ -1672,7 +1672,7 @@ mutant, where it fails.
    * - M77
      - fol_jobq_fetch ``err_r``
      - Equivalent, proved on fol_jobq. Every fetch start clears the flag,
-       and fol_jobq reads it only when a fetch is done.
+       and fol_jobq_head reads it only when a fetch is done.
    * - M89
      - fol_out ``comp_err_r``
      - Equivalent, proved. The flag is cleared in ``OUT_ADDR`` and
@@ -2672,9 +2672,11 @@ last of them fires when an admission takes the ring-state word of a return
 that won the port, the fault that the load test found and that
 ``admissions_among_returns`` in ``dv/tests/spill`` covers.
 ``dv/sva/fol_jobq_sva.sv`` checks the abort status of every result of
-fol_jobq against the aborts it has seen. fol_jobq checks the order in
-simulation with ``a_res_once``, and fol_out with ``a_take_after_publish``
-and ``a_publish_once``.
+fol_jobq against the aborts it has seen. In simulation, fol_jobq checks that
+jobs enter the result order queue in arrival order (``a_order_arrival``),
+fol_jobq_decode checks that every job in it gives exactly one result, in
+order (``a_res_once``), and fol_out checks with ``a_take_after_publish`` and
+``a_publish_once``.
 
 The fol_out proof offers results numbered in order and holds each until it is
 taken, as fol_jobq does. It shows that a result is taken only after the
@@ -2921,6 +2923,9 @@ state, though, and in several cases only a lemma fails. The bounded task of
 each proof starts from reset without the lemmas, so it shows whether the
 property itself fails. The table gives both results. The ``jobs_once_jobq``
 proof ran with the 4-entry queue and its bounded task with the 2-entry queue.
+Its rows were run before fol_jobq was split into fol_jobq_head and
+fol_jobq_decode, and they give the place of the faulty line in the present
+files.
 The times are wall-clock times on the shared 8-core machine, which ran at a
 load average of about 30 during the later runs.
 
@@ -2963,23 +2968,23 @@ load average of about 30 during the later runs.
      - UNKNOWN in 4 s, lemmas ``l_busy`` and ``l_held``. Task ``out_bmc``
        (depth 16): FAIL, ``a_publish_once`` at step 13, 2 s.
    * - ``jobs_once_jobq``
-     - fol_jobq.sv:637, an aborted entry leaves the order queue without a
-       result (``res_load = (imm_pop && !ord_head_abort) || ...``)
+     - fol_jobq_decode.sv:277, an aborted entry leaves the order queue
+       without a result (``res_load = (imm_pop && !ord_head_abort) || ...``)
      - sby prove, depth 3
      - UNKNOWN in 12 s, lemmas ``l_ord``, ``l_queue``, ``l_read`` and one
        more. Task ``jobq_bmc`` (depth 24): FAIL, ``a_in_order`` at step 14,
        17 s.
    * - ``jobs_once_jobq``
-     - fol_jobq.sv:637, a finished decode loads the result register while
-       the previous result still waits on the port (``&& !res_valid_r``
+     - fol_jobq_decode.sv:277, a finished decode loads the result register
+       while the previous result still waits on the port (``&& !res_valid_r``
        dropped)
      - sby prove, depth 3
      - UNKNOWN in 10 s, lemmas ``l_ord``, ``l_queue`` and two more. Task
        ``jobq_bmc`` (depth 24): FAIL, ``a_in_order`` and ``a_channel`` at
        step 21, 133 s.
    * - ``jobs_once_jobq``
-     - fol_jobq.sv:537, an abort in the inner half keeps the decode stage in
-       DEC_INNER for good
+     - fol_jobq_decode.sv:172, an abort in the inner half keeps the decode
+       stage in DEC_INNER for good
      - sby prove, depth 3, and task ``jobq_live``
      - **PASS in 290 s** as a proof, which covers order, uniqueness and
        abort status, not completion. Task ``jobq_live`` (depth 24): FAIL,
@@ -2995,7 +3000,7 @@ load average of about 30 during the later runs.
      - UNKNOWN in 3 s, ``a_metric``. Task ``metrics_bmc`` (depth 3): FAIL,
        ``a_metric`` at step 1, 1 s.
    * - ``jobs_once_jobq``
-     - fol_jobq.sv:217, an abort marks only the queue slots in use and counts
+     - fol_jobq.sv:141, an abort marks only the queue slots in use and counts
        them on ``IDX_W`` bits, so an abort of a full queue marks none
      - sby prove, depth 3
      - UNKNOWN in 22 s, lemma ``l_queue_abort``. Task ``jobq_abort_bmc``
@@ -3059,7 +3064,8 @@ load average of about 30 during the later runs.
 
 The bound assertions were checked in the unit test that builds them. A
 result counts only if the assertion's own message is in the log, not just a
-failing test.
+failing test. The four fol_jobq rows without a bound module were run again
+after the split of fol_jobq, each on the whole ``test_jobq``.
 
 .. list-table::
    :header-rows: 1
@@ -3088,23 +3094,23 @@ failing test.
      - silent, because the generator stays in range. The test fails on its
        case "f1 above N, a permutation mod N" (f1 + N for a legal pair with
        f1 + f2 < N), "check returned 1, expected 0".
-   * - ``a_res_once`` (fol_jobq)
+   * - ``a_res_once`` (fol_jobq_decode)
      - an aborted entry leaves without a result
      - ``test_jobq``
      - fires in ``aborts_everywhere``, "result of job 2, expected job 1 of
-       10"
+       3"
    * - ``a_queue_count`` (fol_jobq)
-     - fol_jobq.sv:180, ``o_job_ready`` tied to 1
+     - fol_jobq.sv:103, ``o_job_ready`` tied to 1
      - ``test_jobq``
      - fires in ``queue_full_and_quiesce``
-   * - ``a_res_stable``, ``a_res_once`` (fol_jobq)
+   * - ``a_res_stable``, ``a_res_once`` (fol_jobq_decode)
      - ``&& !res_valid_r`` dropped from ``res_load``, as above
      - ``test_jobq``
-     - ``a_res_once`` fires at 137,390 ns in
+     - ``a_res_once`` fires at 155,665 ns in
        ``decode_ends_behind_held_result``, "result of job 1, expected job 2
        of 3". That case holds the result of a spill-error job on a stalled
        port while the next job decodes.
-   * - none (fol_jobq)
+   * - none (fol_jobq_decode)
      - abort in the inner half hangs the decode stage
      - ``test_jobq``
      - no assertion fires. The test's watchdog stops ``aborts_everywhere``

@@ -99,6 +99,7 @@ module fol_jobq
   // Queue
   // ---------------------------------------------------------------------------
 
+  // Accept job entries
   assign o_job_ready = (q_cnt_r != Q_CNT_W'(DEPTH));
   assign push = i_job_valid && o_job_ready;
   assign q_wr_data = '{
@@ -108,6 +109,7 @@ module fol_jobq
           seq: i_job.seq
       };
 
+  // Advance the queue pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       q_wr_ptr_r <= '0;
@@ -143,6 +145,7 @@ module fol_jobq
     end
   end
 
+  // Keep the channel of each entry in flops
   always_ff @(posedge i_clk) begin
     if (push) begin
       q_ch_r[q_wr_ptr_r] <= i_job.ch;
@@ -255,6 +258,7 @@ module fol_jobq
     );
   end
 
+  // Select the bank and lane of each LLR read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       llr_bank_r <= 1'b0;
@@ -331,7 +335,7 @@ module fol_jobq
         free_exp <= free_exp + 1;
       end
       if (order_push) begin
-        a_order_order :
+        a_order_arrival :
         assert (cur_tag == order_exp)
         else
           $error("fol_jobq: job %0d entered the order queue, expected job %0d", cur_tag, order_exp);

@@ -139,6 +139,7 @@ module fol_jobq_decode
     end
   end
 
+  // Write the order queue entry
   always_ff @(posedge i_clk) begin
     if (ord_push) begin
       ord_r[ord_wr_ptr_r] <= i_order_entry;
@@ -301,6 +302,7 @@ module fol_jobq_decode
     end
   end
 
+  // Hold the result until fol_out takes it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       res_valid_r <= 1'b0;

@@ -148,6 +148,7 @@ module fol_jobq_fetch
     end
   end
 
+  // Track the request until its last response
   assign done = busy_r && (outst_r == '0) && !ar_valid_r && ((left_r == '0) || i_stop || err_r);
 
   always_ff @(posedge i_clk) begin

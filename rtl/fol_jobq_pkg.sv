@@ -50,7 +50,7 @@ package fol_jobq_pkg;
     DEC_FINISH
   } dec_state_e;
 
-  // Queue entry fields kept in RAM; the channel and aborted flag stay in flops
+  // Queue entry fields kept in RAM. The channel and aborted flag stay in flops.
   typedef struct packed {
     logic [RING_OFF_W-1:0] hdr_off;
     logic [RSV_W-1:0]      size;

@@ -1,4 +1,4 @@
-"""fol_jobq unit tests with a Python read responder and engine stand-ins."""
+"""fol_jobq unit tests."""
 
 import random
 from dataclasses import dataclass, field
@@ -113,7 +113,7 @@ def decode_outcome(job):
     raise AssertionError("unreachable")
 
 
-# Header bits that the decoder uses; every bit above them is ignored
+# Header bits that the decoder uses. Every bit above them is ignored.
 USED_BITS = {"k": 0x7FF, "num_syms": 0xFFF, "f1": 0xFFF, "f2": 0xFFF}
 
 
@@ -823,17 +823,23 @@ async def decode_ends_behind_held_result(dut):
     assert counts.get(SPILL_ERROR) == 1 and env.by_tag[2].result["decoded"] == 1
 
 
-@cocotb.test()
-async def queue_full_and_quiesce(dut):
-    """The queue takes 64 entries beyond the later stages, and quiesce holds reads."""
+async def stalled_full_queue(dut, seed):
+    """Offer 80 jobs on eight channels with the result port stalled."""
     ring_size = 4
     await reset(dut, ring_size)
-    rng = random.Random(404)
+    rng = random.Random(seed)
     plan = [(ch % 8, 20, {"at": 0} if ch < 8 else {}) for ch in range(80)]
     jobs = ring_jobs(rng, ring_size, plan)
     env = Env(dut, rng, ring_size, jobs, max_cycles=150_000, half_cycles=(3, 6),
               release_delay=(2, 6))
     env.res_ready_p = 0.0
+    return env, jobs
+
+
+@cocotb.test()
+async def queue_full_and_quiesce(dut):
+    """The queue takes 64 entries beyond the later stages, and quiesce holds reads."""
+    env, jobs = await stalled_full_queue(dut, 404)
     plateau = []
 
     def watch_plateau(env):
@@ -857,14 +863,7 @@ async def queue_full_and_quiesce(dut):
 @cocotb.test()
 async def abort_full_queue(dut):
     """One abort marks every entry of its channel in a full queue, and no other entry."""
-    ring_size = 4
-    await reset(dut, ring_size)
-    rng = random.Random(606)
-    plan = [(ch % 8, 20, {"at": 0} if ch < 8 else {}) for ch in range(80)]
-    jobs = ring_jobs(rng, ring_size, plan)
-    env = Env(dut, rng, ring_size, jobs, max_cycles=150_000, half_cycles=(3, 6),
-              release_delay=(2, 6))
-    env.res_ready_p = 0.0
+    env, _ = await stalled_full_queue(dut, 606)
     abort_cycle = []
 
     # Abort channel 3 once the queue is full, then let the results go
