@@ -6,7 +6,7 @@ module fol_ilv
 (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
-    // Half-iteration control; only K, f1 and f2 of the job are used here
+    // Half-iteration control. Only K, f1 and f2 of the job are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  dec_job_t               i_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -133,6 +133,7 @@ module fol_ilv
   assign two_f2_job = mod_add(i_job.f2, i_job.f2, n_job);
   assign g0_job = mod_add(i_job.f1, i_job.f2, n_job);
 
+  // Hold the per-job constants for the half
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outer_r     <= 1'b0;
@@ -191,6 +192,7 @@ module fol_ilv
   assign snap_rd_slot = i_ext_wr_idx[6+:SNAP_SLOT_W];
   assign snap_head    = snap_r[snap_rd_slot];
 
+  // Mark the slots that hold a snapshot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_half_start) begin
       snap_valid_r <= '0;
@@ -205,6 +207,7 @@ module fol_ilv
     end
   end
 
+  // Store the snapshot
   always_ff @(posedge i_clk) begin
     if (snap_push) begin
       snap_r[snap_wr_slot] <= '{idx: i_apri_rd_idx, pi: pi_r, g_prev: g_prev_r};
@@ -221,6 +224,7 @@ module fol_ilv
   assign wr_pi = wr_top_r ? snap_head.pi : pi_w_r;
   assign wr_g = wr_top_r ? snap_head.g_prev : g_w_r;
 
+  // Step the write-side generator
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_top_r     <= 1'b1;
@@ -284,6 +288,7 @@ module fol_ilv
                                         (done_pend_r && !dec_take && !fl_busy_r));
   assign hold_handover = hold_valid_r && !col_valid_r && !fl_busy_r;
 
+  // Collect the decisions of the current window
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       col_valid_r <= 1'b0;
@@ -304,6 +309,7 @@ module fol_ilv
     end
   end
 
+  // Hold a window that a lower one follows
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_valid_r <= 1'b0;
@@ -326,6 +332,7 @@ module fol_ilv
   // Bytes of the handed-over window that hold information or CRC bits
   assign win_bytes_left = info_bytes_r - {fl_src_win, 2'b00};
 
+  // Count the information and CRC bytes of the job
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       info_bytes_r <= '0;
@@ -338,6 +345,7 @@ module fol_ilv
   assign fl_rd_en   = fl_busy_r && (fl_rd_cnt_r != fl_bytes_r);
   assign fl_rd_addr = {fl_win_r, fl_rd_cnt_r[BYTE_W-1:0]};
 
+  // Sequence the flush
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fl_busy_r     <= 1'b0;
@@ -412,8 +420,8 @@ module fol_ilv
   assign o_crc_ok = crc_ok_r;
   assign o_dec_same = dec_same_r;
 
-  // Share the bank read port between the flush and fol_out; hold it off in
-  // reset, where the flush state is not yet defined
+  // Share the bank read port between the flush and fol_out. Hold it off in
+  // reset, where the flush state is not yet defined.
   assign dec_ram_rd_en = i_rst_n && (fl_rd_en || i_dec_rd_en);
   assign dec_ram_rd_addr = fl_rd_en ? fl_rd_addr : DEC_ADDR_W'(i_dec_rd_addr);
 
@@ -430,6 +438,7 @@ module fol_ilv
       .i_wr_data(fl_chk_byte_r)
   );
 
+  // Mark a payload read for its data in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dec_rd_valid_r <= 1'b0;

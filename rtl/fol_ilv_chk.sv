@@ -136,6 +136,7 @@ module fol_ilv_chk
     end
   end
 
+  // Derive N and 2 f2 mod N
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       n_r      <= '0;

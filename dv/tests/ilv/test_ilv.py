@@ -1,4 +1,4 @@
-"""fol_ilv unit tests: interleaver addressing, decisions, CRC and the commit check."""
+"""fol_ilv unit tests."""
 
 import math
 import random
@@ -124,7 +124,7 @@ async def cycle(dut):
 
 
 def half_schedule(n, outer, k, rng):
-    """Per-cycle engine accesses in the order the decoder section guarantees.
+    """Per-cycle engine accesses in the order that the decoder interface guarantees.
 
     Returns a list of (read index or None, write index or None, decision
     index or None). Reads are consecutive with random gaps, and the reads of
