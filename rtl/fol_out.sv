@@ -118,7 +118,7 @@ module fol_out
   logic                              comp_err_r;
   logic                              comp_err_nxt;
 
-  // Check for room in the completion ring; the difference wraps at 2^16
+  // Check for room in the completion ring. The difference wraps at 2^16.
   assign ring_used = head_r - i_cfg.comp_tail;
   assign ring_full = {1'b0, ring_used} >= ((COMP_IDX_W + 1)'(1) << i_cfg.comp_log2);
   assign slot_mask = COMP_IDX_W'((32'(1) << i_cfg.comp_log2) - 1);
@@ -159,6 +159,7 @@ module fol_out
   // The last data response can arrive in the cycle the entry is formed
   assign data_err_now = data_err_r || (b_fire && b_err && state_r != OUT_COMP);
 
+  // Form the completion entry
   always_comb begin
     comp_entry                                     = '0;
     comp_entry.slot                                = slot_r;
@@ -300,7 +301,8 @@ module fol_out
         end
       end
 
-      // Completion entry response; an error is counted and not retried
+      // Take the completion entry response. An error is counted and not
+      // retried.
       OUT_COMP: begin
         if (b_fire) begin
           comp_err_nxt = b_err;
@@ -318,6 +320,7 @@ module fol_out
     endcase
   end
 
+  // Register the control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= OUT_IDLE;
@@ -344,7 +347,7 @@ module fol_out
     end
   end
 
-  // Datapath registers need no reset
+  // Load the datapath registers
   always_ff @(posedge i_clk) begin
     res_r          <= res_nxt;
     slot_r         <= slot_nxt;

@@ -1,4 +1,4 @@
-"""fol_out unit tests: payload, status record and completion ring writes."""
+"""fol_out unit tests."""
 
 import random
 from collections import deque
@@ -79,7 +79,7 @@ def random_job(rng, seq, decoded=None):
 
 
 def status_record(job):
-    """Status record bytes, little-endian, from the field offsets of the spec."""
+    """Status record bytes, little-endian, from the field offsets of the interface specification."""
     rec = bytearray(32)
     rec[0] = job.status
     rec[1] = job.ch
