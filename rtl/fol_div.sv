@@ -37,7 +37,7 @@ module fol_div #(
   assign num_high = (NUM_W > QUO_W) ? HIGH_W'(i_num >> QUO_W) : '0;
   assign over     = (NUM_W > QUO_W) ? (CMP_W'(num_high) >= CMP_W'(i_den)) : (i_den == '0);
 
-  // Two restoring steps per cycle; a difference is kept only when it is below the divisor
+  // Take two restoring steps per cycle
   logic [PART_W-1:0] part_a;
   logic [PART_W-1:0] part_b;
   logic [DEN_W-1:0] diff_a;

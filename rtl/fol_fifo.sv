@@ -64,7 +64,7 @@ module fol_fifo #(
     end
   end
 
-  // Store data; slots hold no control state
+  // Store the data
   always_ff @(posedge i_clk) begin
     if (push) begin
       slots_r[wr_ptr_r] <= i_push_data;

@@ -70,8 +70,8 @@ module fol_ram_1r1w #(
 `endif
 
   if (!USE_MACRO) begin : g_flops
-    // Behavioral array; a read of the address written in the same cycle
-    // returns the old word
+    // Behavioral array. A read of the address written in the same cycle
+    // returns the old word.
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rd_data_r;
 
@@ -308,15 +308,17 @@ module fol_ram_1r1w #(
   // Read data is valid only in the cycle after a read. Show noise in every
   // other cycle so that a user relying on the output holding fails in
   // simulation, because a macro defines nothing else.
-  logic        rd_valid_r;
-  logic [63:0] noise_r;
+  localparam int NOISE_W = 64;
+
+  logic               rd_valid_r;
+  logic [NOISE_W-1:0] noise_r;
 
   always_ff @(posedge i_clk) begin
     rd_valid_r <= i_rd_en;
     noise_r    <= {$urandom, $urandom};
   end
 
-  assign o_rd_data = rd_valid_r ? rd_data : WIDTH'({((WIDTH + 63) / 64) {noise_r}});
+  assign o_rd_data = rd_valid_r ? rd_data : WIDTH'({((WIDTH + NOISE_W - 1) / NOISE_W) {noise_r}});
 `endif
 
 `ifndef SYNTHESIS

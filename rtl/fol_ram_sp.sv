@@ -305,15 +305,17 @@ module fol_ram_sp #(
   // Read data is valid only in the cycle after a read. Show noise in every
   // other cycle so that a user relying on the output holding fails in
   // simulation, because a macro defines nothing else.
-  logic        rd_valid_r;
-  logic [63:0] noise_r;
+  localparam int NOISE_W = 64;
+
+  logic               rd_valid_r;
+  logic [NOISE_W-1:0] noise_r;
 
   always_ff @(posedge i_clk) begin
     rd_valid_r <= i_en && !i_we;
     noise_r    <= {$urandom, $urandom};
   end
 
-  assign o_rdata = rd_valid_r ? rdata : WIDTH'({((WIDTH + 63) / 64) {noise_r}});
+  assign o_rdata = rd_valid_r ? rdata : WIDTH'({((WIDTH + NOISE_W - 1) / NOISE_W) {noise_r}});
 `endif
 
 `ifndef SYNTHESIS

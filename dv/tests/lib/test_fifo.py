@@ -1,4 +1,4 @@
-"""FIFO wrapper test: random push and pop against a Python queue."""
+"""FIFO test."""
 
 import random
 from collections import deque

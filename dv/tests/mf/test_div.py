@@ -1,4 +1,4 @@
-"""fol_div unit test: random quotients and remainders against Python integer division."""
+"""fol_div unit test."""
 
 import random
 from pathlib import Path

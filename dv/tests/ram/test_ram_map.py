@@ -1,4 +1,4 @@
-"""RAM wrappers mapped to macro models, against a Python memory."""
+"""Mapped RAM wrapper tests."""
 
 import os
 import random
@@ -85,7 +85,7 @@ async def ram_random(dut):
         await FallingEdge(dut.i_clk)
     dut._log.info("ram_random: %d words written", depth)
 
-    # Mix reads and writes; read data is valid in the cycle after a read only
+    # Mix reads and writes. Read data is valid only in the cycle after a read.
     held = None
     reads = 0
     idle = 0
