@@ -43,9 +43,9 @@ module fol_siso
   logic                                           buf_wr_half;
   logic      [         STEP_W-1:0]                buf_wr_addr;
   entry_t                                         buf_wr_data;
-  logic      [                1:0]                buf_rd_en;
-  logic      [                1:0][   STEP_W-1:0] buf_rd_addr;
-  entry_t    [                1:0]                buf_rd_data;
+  logic      [     BUF_HALVES-1:0]                buf_rd_en;
+  logic      [     BUF_HALVES-1:0][   STEP_W-1:0] buf_rd_addr;
+  entry_t    [     BUF_HALVES-1:0]                buf_rd_data;
   logic      [     ALPHA_RAMS-1:0]                alpha_rd_en;
   logic      [          ROW_W-1:0]                alpha_rd_addr;
   logic      [        ALPHA_W-1:0]                alpha_rd_data;
@@ -100,7 +100,7 @@ module fol_siso
   );
 
   // Input buffer, one window per half
-  for (genvar h = 0; h < 2; h++) begin : g_buf
+  for (genvar h = 0; h < BUF_HALVES; h++) begin : g_buf
     fol_ram_1r1w #(
         .DEPTH(WIN),
         .WIDTH(ENTRY_W)
@@ -217,7 +217,7 @@ module fol_siso
   // Check that the datapath takes buffer and metric words in the cycle after
   // their read
   tag_t [ NUM_LANES-1:0] tag_r;
-  logic [           1:0] buf_read_r;
+  logic [BUF_HALVES-1:0] buf_read_r;
   logic [ALPHA_RAMS-1:0] alpha_read_r;
 
   always_ff @(posedge i_clk) begin

@@ -31,8 +31,8 @@ module fol_siso_ctrl
     output entry_t                                 o_buf_wr_data,
     // Issued steps and window memory reads
     output tag_t      [ NUM_LANES-1:0]             o_tag,
-    output logic      [           1:0]             o_buf_rd_en,
-    output logic      [           1:0][STEP_W-1:0] o_buf_rd_addr,
+    output logic      [BUF_HALVES-1:0]             o_buf_rd_en,
+    output logic      [BUF_HALVES-1:0][STEP_W-1:0] o_buf_rd_addr,
     output logic      [ALPHA_RAMS-1:0]             o_alpha_rd_en,
     output logic      [     ROW_W-1:0]             o_alpha_rd_addr,
     // Completions from the datapath
@@ -50,101 +50,101 @@ module fol_siso_ctrl
     HALF_DONE = 2'd2
   } half_e;
 
-  half_e                                      state_r;
-  half_cfg_t                                  cfg_r;
-  logic        [    SEG_W-1:0]                seg_len_r;
-  logic        [    SEG_W-1:0]                data_len_r;
-  logic        [PILOT_MAX-1:0]                pilot_pat_r;
+  half_e                                        state_r;
+  half_cfg_t                                    cfg_r;
+  logic        [     SEG_W-1:0]                 seg_len_r;
+  logic        [     SEG_W-1:0]                 data_len_r;
+  logic        [ PILOT_MAX-1:0]                 pilot_pat_r;
 
   // Window counters: started, fully issued and completed
-  logic        [WIN_IDX_W-1:0]                fwd_next_r;
-  logic        [WIN_IDX_W-1:0]                warm_next_r;
-  logic        [WIN_IDX_W-1:0]                bwd_next_r;
-  logic        [WIN_IDX_W-1:0]                fwd_iss_r;
-  logic        [WIN_IDX_W-1:0]                warm_iss_r;
-  logic        [WIN_IDX_W-1:0]                bwd_iss_r;
-  logic        [WIN_IDX_W-1:0]                fwd_iss_now;
-  logic        [WIN_IDX_W-1:0]                warm_iss_now;
-  logic        [WIN_IDX_W-1:0]                bwd_iss_now;
-  logic        [WIN_IDX_W-1:0]                fwd_done_r;
-  logic        [WIN_IDX_W-1:0]                warm_done_r;
-  logic        [WIN_IDX_W-1:0]                bwd_done_r;
-  logic        [          1:0]                fwd_bank_r;
-  logic        [          1:0]                bwd_bank_r;
+  logic        [ WIN_IDX_W-1:0]                 fwd_next_r;
+  logic        [ WIN_IDX_W-1:0]                 warm_next_r;
+  logic        [ WIN_IDX_W-1:0]                 bwd_next_r;
+  logic        [ WIN_IDX_W-1:0]                 fwd_iss_r;
+  logic        [ WIN_IDX_W-1:0]                 warm_iss_r;
+  logic        [ WIN_IDX_W-1:0]                 bwd_iss_r;
+  logic        [ WIN_IDX_W-1:0]                 fwd_iss_now;
+  logic        [ WIN_IDX_W-1:0]                 warm_iss_now;
+  logic        [ WIN_IDX_W-1:0]                 bwd_iss_now;
+  logic        [ WIN_IDX_W-1:0]                 fwd_done_r;
+  logic        [ WIN_IDX_W-1:0]                 warm_done_r;
+  logic        [ WIN_IDX_W-1:0]                 bwd_done_r;
+  logic        [BANK_IDX_W-1:0]                 fwd_bank_r;
+  logic        [BANK_IDX_W-1:0]                 bwd_bank_r;
 
   // Loader
-  logic                                       ld_active_r;
-  logic        [WIN_IDX_W-1:0]                ld_win_r;
-  logic        [   STEP_W-1:0]                ld_step_r;
-  logic                                       ld_beat_r;
-  logic        [    SYM_W-1:0]                ld_sym_r;
-  logic        [  CODED_W-1:0]                ld_idx_r;
-  logic        [    SEG_W-1:0]                ld_seg_r;
-  logic                                       ld_free_r;
-  logic                                       ld_store_r;
-  logic                                       ld_inner_r;
-  logic                                       ld_active_nxt;
-  logic        [WIN_IDX_W-1:0]                ld_win_nxt;
-  logic        [   STEP_W-1:0]                ld_step_nxt;
-  logic                                       ld_beat_nxt;
-  logic        [    SYM_W-1:0]                ld_sym_nxt;
-  logic        [  CODED_W-1:0]                ld_idx_nxt;
-  logic        [    SEG_W-1:0]                ld_seg_nxt;
-  logic                                       ld_free_nxt;
-  logic                                       ld_store_nxt;
-  logic                                       ld_issue;
-  logic                                       ld_pilot;
-  logic                                       lq_store_r;
-  logic                                       ld_win_end;
-  logic                                       lq_write_r;
-  logic                                       lq_hold_r;
-  logic                                       lq_pilot_r;
-  logic                                       lq_sign_r;
-  logic                                       lq_half_r;
-  logic        [   STEP_W-1:0]                lq_row_r;
-  logic                                       lq_win_end_r;
-  logic signed [    LLR_W-1:0]                lq_a0_r;
-  logic        [WIN_IDX_W-1:0]                wr_full_r;
-  logic        [     STEP_W:0]                wr_cnt_r;
+  logic                                         ld_active_r;
+  logic        [ WIN_IDX_W-1:0]                 ld_win_r;
+  logic        [    STEP_W-1:0]                 ld_step_r;
+  logic                                         ld_beat_r;
+  logic        [     SYM_W-1:0]                 ld_sym_r;
+  logic        [   CODED_W-1:0]                 ld_idx_r;
+  logic        [     SEG_W-1:0]                 ld_seg_r;
+  logic                                         ld_free_r;
+  logic                                         ld_store_r;
+  logic                                         ld_inner_r;
+  logic                                         ld_active_nxt;
+  logic        [ WIN_IDX_W-1:0]                 ld_win_nxt;
+  logic        [    STEP_W-1:0]                 ld_step_nxt;
+  logic                                         ld_beat_nxt;
+  logic        [     SYM_W-1:0]                 ld_sym_nxt;
+  logic        [   CODED_W-1:0]                 ld_idx_nxt;
+  logic        [     SEG_W-1:0]                 ld_seg_nxt;
+  logic                                         ld_free_nxt;
+  logic                                         ld_store_nxt;
+  logic                                         ld_issue;
+  logic                                         ld_pilot;
+  logic                                         lq_store_r;
+  logic                                         ld_win_end;
+  logic                                         lq_write_r;
+  logic                                         lq_hold_r;
+  logic                                         lq_pilot_r;
+  logic                                         lq_sign_r;
+  logic                                         lq_half_r;
+  logic        [    STEP_W-1:0]                 lq_row_r;
+  logic                                         lq_win_end_r;
+  logic signed [     LLR_W-1:0]                 lq_a0_r;
+  logic        [ WIN_IDX_W-1:0]                 wr_full_r;
+  logic        [      STEP_W:0]                 wr_cnt_r;
 
   // Lanes
-  logic        [NUM_LANES-1:0]                lane_busy_r;
-  rec_e        [NUM_LANES-1:0]                lane_rec_r;
-  logic        [NUM_LANES-1:0][WIN_IDX_W-1:0] lane_win_r;
-  logic        [NUM_LANES-1:0][   STEP_W-1:0] lane_step_r;
-  logic        [NUM_LANES-1:0][   STEP_W-1:0] lane_end_r;
-  logic        [NUM_LANES-1:0]                lane_beat_r;
-  logic        [NUM_LANES-1:0]                lane_first_r;
-  logic        [NUM_LANES-1:0]                lane_buf_r;
-  logic        [NUM_LANES-1:0][          1:0] lane_bank_r;
-  logic        [NUM_LANES-1:0]                lane_init_r;
-  logic        [NUM_LANES-1:0]                lane_chain_r;
-  logic        [NUM_LANES-1:0]                lane_issue;
-  logic        [NUM_LANES-1:0]                lane_last;
-  logic        [NUM_LANES-1:0]                lane_free;
-  logic        [NUM_LANES-1:0]                lane_start;
+  logic        [ NUM_LANES-1:0]                 lane_busy_r;
+  rec_e        [ NUM_LANES-1:0]                 lane_rec_r;
+  logic        [ NUM_LANES-1:0][ WIN_IDX_W-1:0] lane_win_r;
+  logic        [ NUM_LANES-1:0][    STEP_W-1:0] lane_step_r;
+  logic        [ NUM_LANES-1:0][    STEP_W-1:0] lane_end_r;
+  logic        [ NUM_LANES-1:0]                 lane_beat_r;
+  logic        [ NUM_LANES-1:0]                 lane_first_r;
+  logic        [ NUM_LANES-1:0]                 lane_buf_r;
+  logic        [ NUM_LANES-1:0][BANK_IDX_W-1:0] lane_bank_r;
+  logic        [ NUM_LANES-1:0]                 lane_init_r;
+  logic        [ NUM_LANES-1:0]                 lane_chain_r;
+  logic        [ NUM_LANES-1:0]                 lane_issue;
+  logic        [ NUM_LANES-1:0]                 lane_last;
+  logic        [ NUM_LANES-1:0]                 lane_free;
+  logic        [ NUM_LANES-1:0]                 lane_start;
 
-  logic                                       merge;
-  logic        [WIN_IDX_W-1:0]                bwd_win;
-  logic                                       bwd_end;
-  logic                                       bwd_chain;
-  logic                                       bwd_ok;
+  logic                                         merge;
+  logic        [ WIN_IDX_W-1:0]                 bwd_win;
+  logic                                         bwd_end;
+  logic                                         bwd_chain;
+  logic                                         bwd_ok;
 
-  logic                                       fwd_idle;
+  logic                                         fwd_idle;
 
-  logic                                       warm_idle;
-  logic                                       warm_ok;
-  logic                                       fwd_ok;
-  rec_e                                       pick;
-  logic        [WIN_IDX_W-1:0]                pick_win;
-  logic        [   STEP_W-1:0]                pick_end;
-  logic                                       pick_init;
-  logic                                       pick_chain;
-  logic                                       fwd_iss_inc;
-  logic                                       warm_iss_inc;
-  logic                                       bwd_iss_inc;
-  logic        [    CODED_W:0]                steps;
-  logic        [  CODED_W-1:0]                coded_start;
+  logic                                         warm_idle;
+  logic                                         warm_ok;
+  logic                                         fwd_ok;
+  rec_e                                         pick;
+  logic        [ WIN_IDX_W-1:0]                 pick_win;
+  logic        [    STEP_W-1:0]                 pick_end;
+  logic                                         pick_init;
+  logic                                         pick_chain;
+  logic                                         fwd_iss_inc;
+  logic                                         warm_iss_inc;
+  logic                                         bwd_iss_inc;
+  logic        [     CODED_W:0]                 steps;
+  logic        [   CODED_W-1:0]                 coded_start;
 
   // ---------------------------------------------------------------------------
   // Half state and job fields
@@ -154,6 +154,7 @@ module fol_siso_ctrl
       (CODED_W + 1)'(i_job.num_syms);
   assign coded_start = {i_job.k + K_W'(CRC_BITS + TAIL_BITS), 1'b0};
 
+  // Run the half and hold its job fields
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= HALF_IDLE;
@@ -259,6 +260,7 @@ module fol_siso_ctrl
       !cfg_r.outer && (ld_seg_nxt >= data_len_r), ld_idx_nxt, cfg_r.coded
   );
 
+  // Register the loader state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ld_active_r <= 1'b0;
@@ -329,6 +331,7 @@ module fol_siso_ctrl
     end
   end
 
+  // Form the buffer entry
   always_comb begin
     o_buf_wr_data = '0;
     if (cfg_r.outer) begin
@@ -377,6 +380,7 @@ module fol_siso_ctrl
   assign merge = cfg_r.outer && (cfg_r.last_win != '0);
   assign bwd_chain = merge && (bwd_next_r == cfg_r.last_win);
 
+  // Pick the window of the next backward pass
   always_comb begin
     if (merge && (bwd_next_r + 1'b1 == cfg_r.last_win)) begin
       bwd_win = cfg_r.last_win;
@@ -418,6 +422,7 @@ module fol_siso_ctrl
                        ((fwd_next_r != cfg_r.last_win) || (wr_full_r <= fwd_next_r) ||
                         (warm_next_r >= fwd_next_r))));
 
+  // Pick the next pass
   always_comb begin
     pick       = REC_IDLE;
     pick_win   = '0;
@@ -476,6 +481,7 @@ module fol_siso_ctrl
     assign lane_last[l] = at_end && (!cfg_r.outer || lane_beat_r[l]);
     assign lane_free[l] = !lane_busy_r[l] || (lane_issue[l] && lane_last[l]);
 
+    // Step the lane through its pass
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         lane_busy_r[l]  <= 1'b0;
@@ -523,6 +529,7 @@ module fol_siso_ctrl
       end
     end
 
+    // Tag the issued step
     always_comb begin
       o_tag[l]          = '0;
       o_tag[l].valid    = lane_issue[l];
@@ -543,6 +550,7 @@ module fol_siso_ctrl
   // Window memory reads
   // ---------------------------------------------------------------------------
 
+  // Gather the reads of both lanes
   always_comb begin
     o_buf_rd_en     = '0;
     o_buf_rd_addr   = '0;
@@ -571,6 +579,7 @@ module fol_siso_ctrl
   // Window counters
   // ---------------------------------------------------------------------------
 
+  // Note the windows whose last step issues
   always_comb begin
     fwd_iss_inc  = 1'b0;
     warm_iss_inc = 1'b0;
@@ -590,6 +599,7 @@ module fol_siso_ctrl
   assign warm_iss_now = warm_iss_r + WIN_IDX_W'(warm_iss_inc);
   assign bwd_iss_now  = bwd_iss_r + WIN_IDX_W'(bwd_iss_inc);
 
+  // Update the window counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_half_start) begin
       fwd_next_r  <= '0;

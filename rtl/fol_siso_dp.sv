@@ -19,7 +19,7 @@ module fol_siso_dp
     input  logic      [MAXSTAR_ENTRIES-1:0][MAXSTAR_W-1:0] i_maxstar,
     // Issued steps and window memory
     input  tag_t      [      NUM_LANES-1:0]                i_tag,
-    input  entry_t    [                1:0]                i_buf_rd_data,
+    input  entry_t    [     BUF_HALVES-1:0]                i_buf_rd_data,
     input  logic      [   ALPHA_DATA_W-1:0]                i_alpha_rd_data,
     output logic      [     ALPHA_RAMS-1:0]                o_alpha_wr_en,
     output logic      [          ROW_W-1:0]                o_alpha_wr_addr,
@@ -49,43 +49,43 @@ module fol_siso_dp
   localparam int SET_BWD = 2;
 
   // Stage 1 and 2 pipeline
-  tag_t    [NUM_LANES-1:0]                   s1_tag_r;
-  tag_t    [NUM_LANES-1:0]                   s2_tag_r;
-  entry_t  [NUM_LANES-1:0]                   s2_entry_r;
-  branch_t [NUM_LANES-1:0][INNER_STATES-1:0] s2_v_r;
-  branch_t [NUM_LANES-1:0][             1:0] s2_u_r;
-  branch_t [          3:0]                   s2_g_r;
-  metric_t [NUM_LANES-1:0][OUTER_STATES-1:0] s2_mf_r;
+  tag_t    [    NUM_LANES-1:0]                   s1_tag_r;
+  tag_t    [    NUM_LANES-1:0]                   s2_tag_r;
+  entry_t  [    NUM_LANES-1:0]                   s2_entry_r;
+  branch_t [    NUM_LANES-1:0][INNER_STATES-1:0] s2_v_r;
+  branch_t [    NUM_LANES-1:0][             1:0] s2_u_r;
+  branch_t [              3:0]                   s2_g_r;
+  metric_t [    NUM_LANES-1:0][OUTER_STATES-1:0] s2_mf_r;
 
   // State metrics of the forward, warm-up and backward recursions
-  metric_t [ REC_SETS-1:0][OUTER_STATES-1:0] met_r;
-  cor_t    [ REC_SETS-1:0][OUTER_STATES-1:0] cor_r;
-  metric_t [  NUM_ACS-1:0]                   half_met_r;
-  cor_t    [  NUM_ACS-1:0]                   half_cor_r;
-  logic    [          1:0]                   fwd_ref_r;
-  logic    [  CODED_W-1:0]                   fwd_pos_r;
-  logic    [NUM_BANKS-1:0][     CODED_W-1:0] win_pos_r;
+  metric_t [     REC_SETS-1:0][OUTER_STATES-1:0] met_r;
+  cor_t    [     REC_SETS-1:0][OUTER_STATES-1:0] cor_r;
+  metric_t [      NUM_ACS-1:0]                   half_met_r;
+  cor_t    [      NUM_ACS-1:0]                   half_cor_r;
+  logic    [INNER_STATE_W-1:0]                   fwd_ref_r;
+  logic    [      CODED_W-1:0]                   fwd_pos_r;
+  logic    [    NUM_BANKS-1:0][     CODED_W-1:0] win_pos_r;
 
-  metric_t [NUM_LANES-1:0][OUTER_STATES-1:0] prev_met;
-  cor_t    [NUM_LANES-1:0][OUTER_STATES-1:0] prev_cor;
-  metric_t [NUM_LANES-1:0]                   ref_met;
-  logic    [NUM_LANES-1:0][             1:0] lane_set;
+  metric_t [    NUM_LANES-1:0][OUTER_STATES-1:0] prev_met;
+  cor_t    [    NUM_LANES-1:0][OUTER_STATES-1:0] prev_cor;
+  metric_t [    NUM_LANES-1:0]                   ref_met;
+  logic    [    NUM_LANES-1:0][             1:0] lane_set;
 
-  metric_t [  NUM_ACS-1:0]                   acs_met_a;
-  metric_t [  NUM_ACS-1:0]                   acs_met_b;
-  cor_t    [  NUM_ACS-1:0]                   acs_cor_a;
-  cor_t    [  NUM_ACS-1:0]                   acs_cor_b;
-  branch_t [  NUM_ACS-1:0]                   acs_br_a;
-  branch_t [  NUM_ACS-1:0]                   acs_br_b;
-  logic    [  NUM_ACS-1:0]                   acs_valid_a;
-  logic    [  NUM_ACS-1:0]                   acs_valid_b;
-  metric_t [  NUM_ACS-1:0]                   acs_ref;
-  metric_t [  NUM_ACS-1:0]                   acs_met;
-  cor_t    [  NUM_ACS-1:0]                   acs_cor;
+  metric_t [      NUM_ACS-1:0]                   acs_met_a;
+  metric_t [      NUM_ACS-1:0]                   acs_met_b;
+  cor_t    [      NUM_ACS-1:0]                   acs_cor_a;
+  cor_t    [      NUM_ACS-1:0]                   acs_cor_b;
+  branch_t [      NUM_ACS-1:0]                   acs_br_a;
+  branch_t [      NUM_ACS-1:0]                   acs_br_b;
+  logic    [      NUM_ACS-1:0]                   acs_valid_a;
+  logic    [      NUM_ACS-1:0]                   acs_valid_b;
+  metric_t [      NUM_ACS-1:0]                   acs_ref;
+  metric_t [      NUM_ACS-1:0]                   acs_met;
+  cor_t    [      NUM_ACS-1:0]                   acs_cor;
 
   // Output stage
-  logic                                      out_lane;
-  logic                                      out_valid;
+  logic                                          out_lane;
+  logic                                          out_valid;
 
   // ---------------------------------------------------------------------------
   // Stage 1: branch values from the entry
@@ -93,7 +93,7 @@ module fol_siso_dp
 
   // Load the forward start one cycle after the half starts, once the job
   // fields are held
-  logic                                      init_r;
+  logic                                          init_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,6 +103,7 @@ module fol_siso_dp
     end
   end
 
+  // Advance the step tags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_tag_r <= '0;
@@ -124,6 +125,7 @@ module fol_siso_dp
     assign bank_word = (s1_tag_r[l].bank == 2'd2) ? i_alpha_rd_data[ALPHA_HALF_W+:INNER_DATA_W] :
         i_alpha_rd_data[0+:INNER_DATA_W];
 
+    // Select the step entry
     always_comb begin
       if (s1_tag_r[l].rec == REC_BWD && !i_cfg.outer) begin
         entry = entry_t'(bank_word[INNER_STATES*METRIC_W+:ENTRY_W]);
@@ -136,6 +138,7 @@ module fol_siso_dp
     assign isi  = BRANCH_W'(i_cfg.isi_w);
     assign apri = entry.pilot ? '0 : BRANCH_W'(entry.aux);
 
+    // Register the entry and its branch values
     always_ff @(posedge i_clk) begin
       s2_entry_r[l] <= entry;
 
@@ -172,6 +175,7 @@ module fol_siso_dp
   // ---------------------------------------------------------------------------
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_source
+    // Pick the metric set of each lane
     always_comb begin
       case (s2_tag_r[l].rec)
         REC_WARM: lane_set[l] = 2'(SET_WARM);
@@ -210,16 +214,17 @@ module fol_siso_dp
   // Stage 2: add-compare-select array
   // ---------------------------------------------------------------------------
 
+  // Connect each ACS unit to its lane and states
   always_comb begin
     for (int a = 0; a < NUM_ACS; a++) begin
-      logic       lane;
-      logic [1:0] q;
-      logic       known;
-      logic       pilot;
-      logic [3:0] state;
-      logic [3:0] from_a;
-      logic [3:0] from_b;
-      logic       beat;
+      logic                     lane;
+      logic [              1:0] q;
+      logic                     known;
+      logic                     pilot;
+      logic [OUTER_STATE_W-1:0] state;
+      logic [OUTER_STATE_W-1:0] from_a;
+      logic [OUTER_STATE_W-1:0] from_b;
+      logic                     beat;
 
       lane       = i_cfg.outer ? 1'b0 : a[2];
       q          = a[1:0];
@@ -314,6 +319,7 @@ module fol_siso_dp
   // Stage 2: metric registers
   // ---------------------------------------------------------------------------
 
+  // Load the metric registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       met_r      <= '0;
@@ -388,6 +394,7 @@ module fol_siso_dp
     end
   end
 
+  // Write the forward metrics to the window memory
   always_comb begin
     o_alpha_wr_en   = '0;
     o_alpha_wr_addr = {s2_tag_r[fwd_lane].win[0], s2_tag_r[fwd_lane].step};

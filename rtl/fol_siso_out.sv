@@ -100,6 +100,7 @@ module fol_siso_out
   // Data positions count down from the end of the window
   assign inner_pos = (i_tag.first ? i_win_pos[i_tag.bank] : bwd_pos_r) - 1'b1;
 
+  // Track the data position of the backward pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bwd_pos_r <= '0;
@@ -112,8 +113,8 @@ module fol_siso_out
     end
   end
 
-  // Branch from (p(n-1), p(n-2)) = sp with p(n) sign bit x; alpha(n) = +1
-  // when x equals the sign bit of p(n-1)
+  // Add the branch from (p(n-1), p(n-2)) = sp with p(n) sign bit x. alpha(n)
+  // is +1 when x equals the sign bit of p(n-1).
   always_ff @(posedge i_clk) begin
     for (int sp = 0; sp < INNER_STATES; sp++) begin
       for (int x = 0; x < 2; x++) begin
@@ -124,6 +125,7 @@ module fol_siso_out
     end
   end
 
+  // Advance inner stage 3
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in3_valid_r <= 1'b0;
@@ -138,6 +140,7 @@ module fol_siso_out
     end
   end
 
+  // Take the difference of the two best totals
   always_comb begin
     out_t best_plus;
     out_t best_minus;
@@ -155,6 +158,7 @@ module fol_siso_out
     in4_diff_nxt = best_plus - best_minus;
   end
 
+  // Advance inner stage 4
   always_ff @(posedge i_clk) begin
     in4_diff_r <= in4_diff_nxt;
   end
@@ -185,6 +189,7 @@ module fol_siso_out
     end
   end
 
+  // Advance outer stage 3
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ou3_valid_r <= 1'b0;
@@ -209,8 +214,8 @@ module fol_siso_out
       for (int q = 0; q < QUADS; q++) begin
         ou4_quad_nxt[g][q] = EMPTY_MAX;
         for (int i = 0; i < 4; i++) begin
-          logic [3:0] from;
-          from = 4'(4 * q + i);
+          logic [OUTER_STATE_W-1:0] from;
+          from = OUTER_STATE_W'(4 * q + i);
           if ({parity_bit(
                   i_cfg.gen0, ou3_beat_r, from
               ), parity_bit(
@@ -223,6 +228,7 @@ module fol_siso_out
     end
   end
 
+  // Advance outer stage 4
   always_ff @(posedge i_clk) begin
     ou4_quad_r <= ou4_quad_nxt;
   end
@@ -245,7 +251,7 @@ module fol_siso_out
     end
   end
 
-  // Group maxima of the beat; beat 0 waits one cycle for beat 1
+  // Take the group maxima of the beat. Beat 0 waits one cycle for beat 1.
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_max[g] =
@@ -253,6 +259,7 @@ module fol_siso_out
     end
   end
 
+  // Advance outer stage 5
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ou5_valid_r <= 1'b0;
@@ -269,6 +276,7 @@ module fol_siso_out
     end
   end
 
+  // Keep the group maxima of both beats
   always_ff @(posedge i_clk) begin
     if (ou4_valid_r && !ou4_beat_r) begin
       ou5_beat0_r <= group_max;
@@ -302,6 +310,7 @@ module fol_siso_out
     ou6_diff_u_nxt = best_u0 - best_u1;
   end
 
+  // Advance outer stage 6
   always_ff @(posedge i_clk) begin
     ou6_diff0_r  <= ou6_diff0_nxt;
     ou6_diff1_r  <= ou6_diff1_nxt;

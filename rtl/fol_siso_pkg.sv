@@ -15,11 +15,15 @@ package fol_siso_pkg;
 
   // Trellis and window sizes
   localparam int INNER_STATES = 4;
+  localparam int INNER_STATE_W = $clog2(INNER_STATES);
+  localparam int OUTER_STATE_W = $clog2(OUTER_STATES);
   localparam int NUM_ACS = 8;
   localparam int NUM_LANES = 2;
   localparam int STEP_W = $clog2(WIN);
   localparam int WIN_IDX_W = 7;
   localparam int NUM_BANKS = 3;
+  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
+  localparam int BUF_HALVES = 2;
   localparam int ROW_W = STEP_W + 1;
 
   // Window memory layout. Each RAM holds half the outer states, or two
@@ -53,17 +57,17 @@ package fol_siso_pkg;
 
   // One issued step of a lane
   typedef struct packed {
-    logic                 valid;
-    rec_e                 rec;
-    logic [WIN_IDX_W-1:0] win;
-    logic [STEP_W-1:0]    step;
-    logic                 first;
-    logic                 last;
-    logic                 beat;
-    logic                 buf_sel;
-    logic [1:0]           bank;
-    logic                 end_init;
-    logic                 chain;
+    logic                  valid;
+    rec_e                  rec;
+    logic [WIN_IDX_W-1:0]  win;
+    logic [STEP_W-1:0]     step;
+    logic                  first;
+    logic                  last;
+    logic                  beat;
+    logic                  buf_sel;
+    logic [BANK_IDX_W-1:0] bank;
+    logic                  end_init;
+    logic                  chain;
   } tag_t;
 
   // Job fields held for one half
@@ -82,7 +86,7 @@ package fol_siso_pkg;
 
   // Coded bit of a generator for input u and state (u(k-1), ..., u(k-4))
   function automatic logic parity_bit(input logic [GEN_W-1:0] gen, input logic in_bit,
-                                      input logic [3:0] state);
+                                      input logic [OUTER_STATE_W-1:0] state);
     return ^(gen &{in_bit, state});
   endfunction
 

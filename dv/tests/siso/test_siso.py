@@ -1,4 +1,4 @@
-"""fol_siso alone: full-length bursts against the bit-exact decoder model."""
+"""fol_siso unit tests."""
 
 import os
 from dataclasses import dataclass
