@@ -166,6 +166,7 @@ module fol_spill
   // Slot phase and token
   // ---------------------------------------------------------------------------
 
+  // Step the slot phase and take the token
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= PHASE_LAST;
@@ -275,6 +276,7 @@ module fol_spill
     end
   end
 
+  // Carry the token into the commit phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
@@ -315,6 +317,7 @@ module fol_spill
   assign err_set_tok = b_bad_r || overrun || lost_half || lost_final;
   assign err_now = (!b_reserve_r && err_r[tok_r.ch]) || err_set_tok;
 
+  // Form the job header
   always_comb begin
     hdr                           = '0;
     hdr.flags[HDR_FLAG_SPILL_ERR] = err_now;
@@ -343,6 +346,7 @@ module fol_spill
   assign hdr_buf.body = hdr[HDR_BODY_W-1:0];
   assign hdr_buf.size = b_size_r;
 
+  // Request the header write after the final half
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hdr_req_r <= 1'b0;
@@ -361,6 +365,7 @@ module fol_spill
     req.sub     = hdr_req_r ? 1'b0 : tok_r.sym_idx[4];
   end
 
+  // Keep the error flags and the job entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r          <= '0;
@@ -407,6 +412,7 @@ module fol_spill
     end
   end
 
+  // Hold the symbol for the staging merge
   always_ff @(posedge i_clk) begin
     if (commit) begin
       stage_pos_r  <= tok_r.sym_idx[3:0];
@@ -415,6 +421,7 @@ module fol_spill
     end
   end
 
+  // Merge the symbol into the staging word
   always_comb begin
     stage_wdata = (stage_pos_r == '0) ? '0 : stage_rdata;
     stage_wdata[int'(stage_pos_r)*LLR_W+:LLR_W] = stage_llr_r;

@@ -128,6 +128,7 @@ module fol_spill_ring
   assign o_done_ready = (job_state_r == JOB_IDLE) && !i_lost_valid;
   assign job_direct = (job_state_r == JOB_OFFER) && (occupied_r == '0);
 
+  // Step the job through placement
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_state_r <= JOB_IDLE;
@@ -207,6 +208,7 @@ module fol_spill_ring
     end
   end
 
+  // Step the admission of pending slots
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adm_state_r <= ADM_IDLE;
@@ -277,6 +279,7 @@ module fol_spill_ring
 
   assign o_free_ready = init_r && !free_valid_r;
 
+  // Offer a ring-space return
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_valid_r <= 1'b0;
@@ -324,6 +327,7 @@ module fol_spill_ring
     end
   end
 
+  // Run the picked access
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       op_step_r <= '0;
@@ -344,6 +348,7 @@ module fol_spill_ring
     end
   end
 
+  // Take the ring word read in the first step
   always_ff @(posedge i_clk) begin
     if (op_step_r == 2'd1) begin
       op_rd_r <= ring_rd;
@@ -352,6 +357,7 @@ module fol_spill_ring
 
   assign op_back_raw = {1'b0, op_rd_r.wr_pos} - (RING_OFF_W + 1)'(op_size_r);
 
+  // Form the word that the access writes back
   always_comb begin
     op_word = op_rd_r;
     case (op_kind_r)
@@ -433,14 +439,14 @@ module fol_spill_ring
 
   // Record each offer and what became of it. The slot outcome is read from the
   // flags one cycle later, not from the event outputs, so a lost placement counts zero
-  logic              offer_r;
-  logic              direct_r;
-  logic              drop_r;
-  logic              created_r;
-  logic              was_occupied_r;
-  logic [  CH_W-1:0] offer_ch_r;
-  logic              slot_taken;
-  logic [       1:0] outcome_cnt;
+  logic            offer_r;
+  logic            direct_r;
+  logic            drop_r;
+  logic            created_r;
+  logic            was_occupied_r;
+  logic [CH_W-1:0] offer_ch_r;
+  logic            slot_taken;
+  logic [     1:0] outcome_cnt;
 
   always_ff @(posedge i_clk) begin
     offer_r        <= i_rst_n && job_state_r == JOB_OFFER;

@@ -192,6 +192,7 @@ module fol_spill_wr
     end
   end
 
+  // Store the header
   always_ff @(posedge i_clk) begin
     if (i_hdr_valid) begin
       hdr_r[hdr_tail_r] <= i_hdr;
@@ -206,6 +207,7 @@ module fol_spill_wr
   assign send_done = (state_r == ENG_SEND) && (aw_done_r || aw_fire)
       && (w_done_r || (w_fire && w_last));
 
+  // Step the engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= ENG_IDLE;
@@ -294,6 +296,7 @@ module fol_spill_wr
   assign b_fire = i_b_valid && o_b_ready;
   assign o_b_ready = (trk_count_r == '0) || !trk_head.is_hdr || i_done_ready;
 
+  // Track the writes awaiting response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trk_live_r  <= '0;
@@ -313,6 +316,7 @@ module fol_spill_wr
     end
   end
 
+  // Mark the header writes of an aborted channel
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < TRK_DEPTH; i++) begin
       if (i_abort_valid && trk_r[i].is_hdr && trk_r[i].ch == i_abort_ch) begin

@@ -1,4 +1,4 @@
-"""Transaction model of the spill rules: ring reservations, headers and job entries."""
+"""Transaction model of the spill rules."""
 
 from dataclasses import dataclass, field
 

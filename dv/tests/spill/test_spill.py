@@ -1,4 +1,4 @@
-"""fol_spill unit tests: synthetic tokens, an AXI memory and a job queue in Python."""
+"""fol_spill unit tests."""
 
 import random
 from collections import deque
@@ -352,6 +352,17 @@ async def start(dut, seed, **kwargs):
     return bench
 
 
+def block_queue(bench):
+    """Refuse job entries at the queue."""
+    bench.queue_ready = False
+
+
+def unblock_queue(bench):
+    """Take job entries again and admit the pending ones in the model."""
+    bench.queue_ready = True
+    bench.model.admit_all()
+
+
 def interleave(bench, streams, gap=0):
     """Merge per-channel token lists round-robin into the slot schedule."""
     streams = [deque(s) for s in streams]
@@ -398,7 +409,7 @@ async def slverr_mid_burst(dut):
             toks.extend(bench.burst(ch, (1, 1)))
         streams.append(toks)
     interleave(bench, streams)
-    # Burst 1 of channel 64 starts at unit 7; its third half is at unit 9, byte 0
+    # Burst 1 of channel 64 starts at unit 7, and its third half is at unit 9, byte 0
     ring = RING_BASE + 64 * 2 * 4096
     bench.mem.inject.add(ring + 32 * (7 + 1 + 1))
     real_take = bench.mem.take_aw
@@ -436,19 +447,12 @@ async def pending_slots_and_drop(dut):
     for tok in tail:
         bench.add_slot(tok)
 
-    def block(b):
-        b.queue_ready = False
-
-    def unblock(b):
-        b.queue_ready = True
-        b.model.admit_all()
-
-    await bench.run(80000, actions={0: block, first_part: unblock})
+    await bench.run(80000, actions={0: block_queue, first_part: unblock_queue})
     bench.check_end()
     order = [(b.ch, b.hdr_off) for b in bench.accepted]
     dut._log.info("queue order: %s; drops %d", order, bench.events["pend_drop"])
     assert bench.events["pend_drop"] == 1
-    # Channel 9 was pending first and is held on o_job; then round-robin after 9
+    # Channel 9 was pending first and is held on o_job, then round-robin goes on after 9
     assert [c for c, _ in order[:3]] == [9, 40, 2], f"admission order {order[:3]}"
     assert order[3] == (2, 3), f"burst after the drop at {order[3]}, expected unit 3"
 
@@ -466,14 +470,7 @@ async def admissions_among_returns(dut):
     for _ in range(60):
         bench.add_slot(None)
 
-    def block(b):
-        b.queue_ready = False
-
-    def unblock(b):
-        b.queue_ready = True
-        b.model.admit_all()
-
-    await bench.run(80000, actions={0: block, first_part: unblock})
+    await bench.run(80000, actions={0: block_queue, first_part: unblock_queue})
     bench.check_end()
     got = sorted(b.ch for b in bench.accepted)
     dut._log.info("%d entries admitted among returns", len(got))
@@ -557,14 +554,7 @@ async def channel_resets(dut):
     def free_b(b):
         b.mem.hold_b.discard(11)
 
-    def block(b):
-        b.queue_ready = False
-
-    def unblock(b):
-        b.queue_ready = True
-        b.model.admit_all()
-
-    await bench.run(80000, actions={mark: hold, release: free_b, block_at: block, unblock_at: unblock})
+    await bench.run(80000, actions={mark: hold, release: free_b, block_at: block_queue, unblock_at: unblock_queue})
     bench.check_end()
     got = [(b.ch, b.hdr_off, b.aborted) for b in bench.accepted]
     dut._log.info("jobs: %s", got)
@@ -589,15 +579,8 @@ async def resets_of_pending_entries(dut):
     for _ in range(5):
         bench.add_slot(None)
 
-    def block(b):
-        b.queue_ready = False
-
-    def unblock(b):
-        b.queue_ready = True
-        b.model.admit_all()
-
-    # Channel 13 is held on o_job; the queue takes it in the cycle of its abort
-    await bench.run(40000, actions={0: block}, cycle_actions={(reset_13 + 1, 18): unblock})
+    # Channel 13 is held on o_job, and the queue takes it in the cycle of its abort
+    await bench.run(40000, actions={0: block_queue}, cycle_actions={(reset_13 + 1, 18): unblock_queue})
     bench.check_end()
     got = [(b.ch, b.hdr_off, b.aborted) for b in bench.accepted]
     dut._log.info("jobs: %s", got)
@@ -637,20 +620,13 @@ async def reset_entry_dropped_at_full_queue(dut):
 
     bench.mem.take_aw = take_aw
 
-    def block(b):
-        b.queue_ready = False
-
     def hold(b):
         b.mem.hold_b.add(20)
 
     def free_b(b):
         b.mem.hold_b.discard(20)
 
-    def unblock(b):
-        b.queue_ready = True
-        b.model.admit_all()
-
-    await bench.run(60000, actions={0: block, mark: hold, release: free_b, unblock_at: unblock})
+    await bench.run(60000, actions={0: block_queue, mark: hold, release: free_b, unblock_at: unblock_queue})
     bench.check_end()
     got = [(b.ch, b.hdr_off, b.aborted, b.err) for b in bench.accepted]
     dut._log.info("jobs: %s; events %s", got, bench.events)
