@@ -126,12 +126,14 @@ module fol_regs
   assign wr_access = access && i_apb_pwrite && !pslverr_r;
   assign rd_capture = capture && !i_apb_pwrite;
 
+  // Expand the byte strobes
   always_comb begin
     for (int b = 0; b < 4; b++) begin
       wmask[8*b+:8] = {8{i_apb_pstrb[b]}};
     end
   end
 
+  // Note a captured transfer until its access
   always_comb begin
     seen_nxt = seen_r;
     if (capture) begin
@@ -360,10 +362,10 @@ module fol_regs
 
   // Reset values of the software registers
   always_comb begin
-    rw_reset           = '0;
-    rw_reset.ring_size = RING_SIZE_W'(1);
-    rw_reset.comp_log2 = COMP_LOG2_W'(1);
-    rw_reset.shadow    = PROF_DEFAULT;
+    rw_reset                  = '0;
+    rw_reset.ring_size        = RING_SIZE_W'(1);
+    rw_reset.comp_log2        = COMP_LOG2_W'(1);
+    rw_reset.shadow           = PROF_DEFAULT;
     rw_reset.acq_thr          = 16'd49;
     rw_reset.noise_shift      = 4'd8;
     rw_reset.carrier_kp       = 4'd4;
@@ -379,6 +381,7 @@ module fol_regs
     rw_reset.maxstar          = 32'h1222_3445;
   end
 
+  // Register the response and the software registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_r         <= 1'b0;

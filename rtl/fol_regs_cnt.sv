@@ -37,7 +37,7 @@ module fol_regs_cnt
     end
   end
 
-  // Count events; a clear loads the increment of its own cycle
+  // Count events. A clear loads the increment of its own cycle.
   always_comb begin
     for (int i = 0; i < NUM_EVT; i++) begin
       if (i_clr_evt[i]) begin
@@ -64,6 +64,7 @@ module fol_regs_cnt
     end
   end
 
+  // Register the counts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_cnt_r   <= '0;

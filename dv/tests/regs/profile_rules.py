@@ -1,4 +1,7 @@
-"""Profile commit rules, written from the specification, and register encoding."""
+"""Profile commit rules and register encoding.
+
+The rules are written from the interface specification.
+"""
 
 MAX_SPILLED = 2352
 

@@ -1,5 +1,8 @@
-"""Register map for the tests: offsets and reset values from sw/fol_regs.h,
-access types and writable bits from the register map section of the spec."""
+"""Register map of the tests.
+
+Offsets and reset values come from sw/fol_regs.h. Access types and writable
+bits come from the register map of the interface specification.
+"""
 
 import re
 from dataclasses import dataclass

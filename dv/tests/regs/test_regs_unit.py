@@ -1,4 +1,4 @@
-"""fol_regs unit tests: profile commit, holders, interrupts and counters."""
+"""fol_regs unit tests."""
 
 import random
 from pathlib import Path
