@@ -47,6 +47,7 @@ module fol_axi_wr_arb
   // Pick the other source first when both request
   assign pick = (i_aw_valid[0] && i_aw_valid[1]) ? !owner_r : i_aw_valid[1];
 
+  // Hold the owner until its address and last beat are sent
   always_comb begin
     busy_nxt    = busy_r;
     owner_nxt   = owner_r;
@@ -95,6 +96,7 @@ module fol_axi_wr_arb
   assign aw_fire = o_m_aw_valid && i_m_aw_ready;
   assign w_fire = o_m_w_valid && i_m_w_ready;
 
+  // Pass the ready signals to the owner
   always_comb begin
     o_aw_ready = '0;
     o_w_ready = '0;

@@ -63,6 +63,7 @@ module fol_cordic #(
   assign y_shift = y_r >>> iter_r;
   assign step_angle = atan_step(iter_r);
 
+  // Rotate toward the x axis, one iteration per cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       x_r <= '0;

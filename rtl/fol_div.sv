@@ -56,6 +56,7 @@ module fol_div #(
     bit_b  = part_b >= PART_W'(den_r);
   end
 
+  // Step the division
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       steps_r <= '0;
