@@ -18,6 +18,7 @@ rtl/fol_regs_prof.sv
 rtl/fol_regs_cnt.sv
 rtl/fol_regs.sv
 rtl/fol_ingress.sv
+rtl/fol_slot_input.sv
 rtl/fol_cordic.sv
 rtl/fol_acq_vertex.sv
 rtl/fol_acq.sv

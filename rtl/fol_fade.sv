@@ -21,7 +21,6 @@ module fol_fade
   localparam logic [CYC_W-1:0] CYC_SECOND_PROD = CYC_W'(11);
   localparam logic [CYC_W-1:0] CYC_SECOND_SUM = CYC_W'(12);
   localparam logic [CYC_W-1:0] CYC_OUT = CYC_W'(13);
-  localparam logic [CYC_W-1:0] CYC_LAST = CYC_W'(SLOT_CYCLES - 1);
 
   localparam int POS_W = 9;
   localparam int DATA_W = 13;
@@ -57,17 +56,14 @@ module fol_fade
   // Slot input
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_r  <= '0;
-      cyc_r <= CYC_LAST;
-    end else if (i_slot) begin
-      in_r  <= i_tok;
-      cyc_r <= '0;
-    end else if (cyc_r != CYC_LAST) begin
-      cyc_r <= cyc_r + 1'b1;
-    end
-  end
+  fol_slot_input u_slot_input (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot (i_slot),
+      .i_tok  (i_tok),
+      .o_tok  (in_r),
+      .o_cyc  (cyc_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Cycle 0: decode, rotation of the strobe and divider start

@@ -14,7 +14,6 @@ module fol_mf
 );
 
   localparam int CYC_W = SLOT_CNT_W;
-  localparam logic [CYC_W-1:0] CYC_LAST = CYC_W'(SLOT_CYCLES - 1);
 
   localparam int TAPS_PER_CYC = 4;
   localparam int POS_W = 9;
@@ -53,17 +52,14 @@ module fol_mf
   // Slot input
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_r  <= '0;
-      cyc_r <= CYC_LAST;
-    end else if (i_slot) begin
-      in_r  <= i_tok;
-      cyc_r <= '0;
-    end else if (cyc_r != CYC_LAST) begin
-      cyc_r <= cyc_r + 1'b1;
-    end
-  end
+  fol_slot_input u_slot_input (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot (i_slot),
+      .i_tok  (i_tok),
+      .o_tok  (in_r),
+      .o_cyc  (cyc_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Cycle 0: decode and window

@@ -88,17 +88,14 @@ module fol_sync
        in_r.rec.common.mode == MODE_TRACK);
   assign state_in = sync_state_t'(in_r.rec.view.track.sync);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_r  <= '0;
-      cyc_r <= CYC_LAST;
-    end else if (i_slot) begin
-      in_r  <= i_tok;
-      cyc_r <= '0;
-    end else if (cyc_r != CYC_LAST) begin
-      cyc_r <= cyc_r + 1'b1;
-    end
-  end
+  fol_slot_input u_slot_input (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot (i_slot),
+      .i_tok  (i_tok),
+      .o_tok  (in_r),
+      .o_cyc  (cyc_r)
+  );
 
   // ---------------------------------------------------------------------------
   // Cycle 0: rate, phase and timing updates from the error terms

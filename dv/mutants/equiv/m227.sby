@@ -8,12 +8,13 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS fol_pkg.sv fol_acq_pkg.sv fol_sync_pkg.sv fol_sync.sv m227_load.sv --top fol_sync
+read_slang -DSYNTHESIS fol_pkg.sv fol_acq_pkg.sv fol_sync_pkg.sv fol_slot_input.sv fol_sync.sv m227_load.sv --top fol_sync
 prep -top fol_sync
 
 [files]
 ../../../rtl/fol_pkg.sv
 ../../../rtl/fol_acq_pkg.sv
 ../../../rtl/fol_sync_pkg.sv
+../../../rtl/fol_slot_input.sv
 ../../../rtl/fol_sync.sv
 m227_load.sv

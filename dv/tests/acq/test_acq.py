@@ -263,7 +263,8 @@ def test_acq():
     runner.run(
         toplevel="fol_acq",
         sources=[rtl / "fol_pkg.sv", rtl / "fol_acq_pkg.sv", rtl / "fol_sync_pkg.sv",
-                 rtl / "fol_cordic.sv", rtl / "fol_acq_vertex.sv", rtl / "fol_acq.sv"],
+                 rtl / "fol_slot_input.sv", rtl / "fol_cordic.sv", rtl / "fol_acq_vertex.sv",
+                 rtl / "fol_acq.sv"],
         test_module="test_acq",
         test_dir=Path(__file__).parent,
         build_name="acq",

@@ -277,7 +277,7 @@ def test_fade():
     runner.run(
         toplevel="fol_fade",
         sources=[rtl / "fol_pkg.sv", rtl / "fol_fade_pkg.sv", rtl / "fol_div.sv",
-                 rtl / "fol_fade.sv"],
+                 rtl / "fol_slot_input.sv", rtl / "fol_fade.sv"],
         test_module="test_fade",
         test_dir=Path(__file__).parent,
         build_name="fade",

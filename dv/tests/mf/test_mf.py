@@ -358,7 +358,7 @@ def test_mf():
     runner.run(
         toplevel="fol_mf",
         sources=[rtl / "fol_pkg.sv", rtl / "fol_mf_pkg.sv", rtl / "fol_div.sv", rtl / "fol_mf_scale.sv",
-                 rtl / "fol_mf.sv"],
+                 rtl / "fol_slot_input.sv", rtl / "fol_mf.sv"],
         test_module="test_mf",
         test_dir=Path(__file__).parent,
         build_name="mf",

@@ -280,7 +280,7 @@ def test_sync():
     rtl = runner.ROOT / "rtl"
     runner.run(
         toplevel="fol_sync",
-        sources=[rtl / "fol_pkg.sv", rtl / "fol_sync_pkg.sv", rtl / "fol_sync.sv"],
+        sources=[rtl / "fol_pkg.sv", rtl / "fol_sync_pkg.sv", rtl / "fol_slot_input.sv", rtl / "fol_sync.sv"],
         test_module="test_sync",
         test_dir=Path(__file__).parent,
         build_name="sync/unit",
@@ -293,8 +293,9 @@ def test_chain():
     rtl = runner.ROOT / "rtl"
     runner.run(
         toplevel="fol_front_tb",
-        sources=[rtl / "fol_pkg.sv", rtl / "fol_acq_pkg.sv", rtl / "fol_sync_pkg.sv", rtl / "fol_cordic.sv",
-                 rtl / "fol_acq_vertex.sv", rtl / "fol_acq.sv", rtl / "fol_sync.sv", Path(__file__).parent / "fol_front_tb.sv"],
+        sources=[rtl / "fol_pkg.sv", rtl / "fol_acq_pkg.sv", rtl / "fol_sync_pkg.sv", rtl / "fol_slot_input.sv",
+                 rtl / "fol_cordic.sv", rtl / "fol_acq_vertex.sv", rtl / "fol_acq.sv", rtl / "fol_sync.sv",
+                 Path(__file__).parent / "fol_front_tb.sv"],
         test_module="test_sync",
         test_dir=Path(__file__).parent,
         build_name="sync/chain",
