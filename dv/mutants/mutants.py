@@ -68,6 +68,7 @@ UNIT_TESTS = {
     "fol_fifo": ["dv/tests/lib", "dv/tests/ingress/test_ingress.py::test_ingress[5]", "dv/tests/ingress"],
     "fol_div": ["dv/tests/mf/test_div.py"],
     "fol_cordic": ["dv/tests/acq"],
+    "fol_slot_input": ["dv/tests/sync", "dv/tests/fade", "dv/tests/mf", "dv/tests/acq"],
     "fol_ram_sp": ["dv/tests/ingress/test_ingress.py::test_ingress[5]", "dv/tests/ingress", "dv/tests/jobq", "dv/tests/spill"],
     "fol_ram_1r1w": ["dv/tests/jobq", "dv/tests/ilv", "dv/tests/siso"],
     "fol_axi_wr_arb": [],
@@ -96,6 +97,7 @@ TOP_TESTS = {
     "fol_ingress": [TOP_INTERLEAVED, TOP + "test_resets.py::test_resets[channel_reset_in_burst]"],
     "fol_acq": TOP_ACQUISITION,
     "fol_cordic": TOP_ACQUISITION,
+    "fol_slot_input": TOP_ACQUISITION,
     "fol_sync": [
         TOP_INTERLEAVED,
         TOP_AWGN,
