@@ -219,7 +219,7 @@ PROOFS = {
         "unmatched": ["run_r", "tok_out"],
         "observers": [
             "(* keep *) logic run_live;",
-            "assign run_live = (cyc_r != CYC_LAST) && (cyc_r != '0) && run_r;",
+            "assign run_live = (cyc_r != CYC_W'(SLOT_CYCLES - 1)) && (cyc_r != '0) && run_r;",
         ],
         "seq": 1,
     },
