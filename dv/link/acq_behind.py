@@ -1,6 +1,5 @@
 """Bursts at the minimum guard behind another burst, before and after the floor and level rules."""
 
-import argparse
 import multiprocessing
 import sys
 import time
@@ -42,10 +41,9 @@ def trial(task):
 
 def main():
     global OLD
-    parser = argparse.ArgumentParser(description="Early commits and lost bursts behind another burst at the "
-                                                 "minimum guard, on the same bursts before and after")
-    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
+    parser = common.link_parser("Early commits and lost bursts behind another burst at the "
+                                "minimum guard, on the same bursts before and after",
+                                build=False, chunk=False)
     parser.add_argument("--trials", type=int, default=100, help="burst pairs per case and offset at K = 64")
     parser.add_argument("--long-trials", type=int, default=40, help="burst pairs per offset at K = 1,024")
     parser.add_argument("--cases", nargs="+", type=int, default=list(range(len(RUNS))),

@@ -1,6 +1,5 @@
 """Early commits on strong bursts at the minimum guard and after a clean start."""
 
-import argparse
 import multiprocessing
 import sys
 import time
@@ -68,9 +67,8 @@ def trial(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Early commits on strong bursts at both edges of the frequency range")
-    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
+    parser = common.link_parser("Early commits on strong bursts at both edges of the frequency range",
+                                build=False, chunk=False)
     parser.add_argument("--trials", type=int, default=1000, help="bursts per scenario")
     parser.add_argument("--k", type=int, default=64, help="information bits per burst")
     parser.add_argument("--esn0", type=float, nargs=2, default=(20.0, 30.0), metavar=("LOW", "HIGH"),

@@ -1,6 +1,5 @@
 """Missed bursts and slips of the present acquisition against the earlier rules, on the same bursts."""
 
-import argparse
 import importlib.util
 import multiprocessing
 import subprocess
@@ -99,17 +98,13 @@ def paired_task(task):
 
 def main():
     global OLD
-    parser = argparse.ArgumentParser(description="Paired missed-burst shares of the earlier and present acquisition "
-                                                 "at the K = 1,024 operating point")
-    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
+    parser = common.link_parser("Paired missed-burst shares of the earlier and present acquisition "
+                                "at the K = 1,024 operating point")
     parser.add_argument("--bursts", type=int, default=2000, help="bursts per build")
-    parser.add_argument("--chunk", type=int, default=8, help="bursts per worker task")
-    parser.add_argument("--build", choices=["default", "lean", "both"], default="both")
     parser.add_argument("--old-rules", default=OLD_RULES, help="revision that holds the earlier rules")
     args = parser.parse_args()
     OLD = load_old_model(args.old_rules)
-    builds = ["default", "lean"] if args.build == "both" else [args.build]
+    builds = common.builds(args)
     profile = common.link_profile(1024)
     table = common.maxstar_table()
     print(f"acq-paired: {args.bursts} bursts per build, K = 1,024, earlier rules of {args.old_rules[:12]}, "

@@ -508,19 +508,29 @@ def sweep(runner, base, variants, start, step, chunk, min_bursts, max_bursts, ma
 
 
 # Command line and stored results
-def add_common_arguments(parser):
-    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="worker processes")
+def link_parser(description, sweep=False, build=True, chunk=True):
+    """Start a link script's parser with the options the scripts share.
+
+    A sweep runs on every core by default and takes model and decoder changes.
+    """
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() if sweep else 2, help="worker processes")
     parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
-    parser.add_argument("--build", choices=["default", "lean", "both"], default="both")
-    parser.add_argument("--set", action="append", metavar="FIELD=VALUE",
-                        help="change a front-end config field, for example --set acq_thr=80")
-    parser.add_argument("--profile", action="append", metavar="FIELD=VALUE",
-                        help="change a burst profile field, for example --profile p=8")
-    parser.add_argument("--llr-unit", type=float, default=LLR_UNIT,
-                        help="LLR steps per natural LLR unit, which sets the max* table")
-    parser.add_argument("--chunk", type=int, help="bursts per worker task")
-    parser.add_argument("--min-burst-errors", type=int, default=MIN_BURST_ERRORS,
-                        help="failed bursts a point needs besides its bit errors")
+    if build:
+        parser.add_argument("--build", choices=["default", "lean", "both"], default="both")
+    if chunk and not sweep:
+        parser.add_argument("--chunk", type=int, default=8, help="bursts per worker task")
+    if sweep:
+        parser.add_argument("--set", action="append", metavar="FIELD=VALUE",
+                            help="change a front-end config field, for example --set acq_thr=80")
+        parser.add_argument("--profile", action="append", metavar="FIELD=VALUE",
+                            help="change a burst profile field, for example --profile p=8")
+        parser.add_argument("--llr-unit", type=float, default=LLR_UNIT,
+                            help="LLR steps per natural LLR unit, which sets the max* table")
+        parser.add_argument("--chunk", type=int, help="bursts per worker task")
+        parser.add_argument("--min-burst-errors", type=int, default=MIN_BURST_ERRORS,
+                            help="failed bursts a point needs besides its bit errors")
+    return parser
 
 
 def builds(args):

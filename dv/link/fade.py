@@ -1,6 +1,5 @@
 """Burst error rate in Clarke fading with and without fade compensation."""
 
-import argparse
 import math
 import sys
 
@@ -40,8 +39,7 @@ def margin(default, lean):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Burst error rate of both builds in Clarke fading")
-    common.add_common_arguments(parser)
+    parser = common.link_parser("Burst error rate of both builds in Clarke fading", sweep=True)
     parser.add_argument("--k", type=int, default=64, help="information bits per burst")
     parser.add_argument("--ebn0", type=float, default=15.0, help="mean Eb/N0 in dB")
     parser.add_argument("--doppler", type=float, action="append",

@@ -1,6 +1,5 @@
 """Fixed-point loss in AWGN with ideal synchronization."""
 
-import argparse
 import sys
 
 import common
@@ -11,8 +10,7 @@ CHUNK = {64: 64, 1024: 16}
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Eb/N0 at BER 1e-4 of the fixed-point and the floating-point receiver")
-    common.add_common_arguments(parser)
+    parser = common.link_parser("Eb/N0 at BER 1e-4 of the fixed-point and the floating-point receiver", sweep=True)
     parser.add_argument("--k", type=int, action="append", help="information bits per burst (64, 1024)")
     parser.add_argument("--start", type=float, help="first Eb/N0 point in dB")
     parser.add_argument("--step", type=float, default=0.5, help="Eb/N0 step in dB before the secant steps")

@@ -1,6 +1,5 @@
 """Received bursts against the input amplitude."""
 
-import argparse
 import multiprocessing
 import sys
 import time
@@ -111,13 +110,9 @@ def judged(amplitude, args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Received share of bursts per input amplitude on the model")
-    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
-    parser.add_argument("--build", choices=["default", "lean", "both"], default="both")
+    parser = common.link_parser("Received share of bursts per input amplitude on the model")
     parser.add_argument("--k", type=int, default=64, help="information bits per burst")
     parser.add_argument("--bursts", type=int, default=64, help="bursts per Es/N0 and build")
-    parser.add_argument("--chunk", type=int, default=8, help="bursts per worker task")
     parser.add_argument("--esn0", type=float, nargs="+", default=[10.0, 0.8], help="Es/N0 points in dB")
     parser.add_argument("--operating-point", action="store_true",
                         help="use the K = 1,024 operating point of each build instead of --esn0")
@@ -132,7 +127,7 @@ def main():
                         help="change a front-end config field, for example --set noise_shift=4")
     args = parser.parse_args()
 
-    builds = ["default", "lean"] if args.build == "both" else [args.build]
+    builds = common.builds(args)
     profile = common.link_profile(args.k)
     config = common.parse_changes(args.set)
     points = {build: ([common.esn0_of(acq_paired.OPERATING_POINT[build], profile)] if args.operating_point

@@ -1,6 +1,5 @@
 """Synchronization loss and missed bursts with the whole front end in the loop."""
 
-import argparse
 import sys
 
 import common
@@ -39,9 +38,8 @@ def loss_check(label, points, name, found, ideal, span):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Eb/N0 at BER 1e-4 with acquisition and tracking in the loop "
-                                                 "against ideal synchronization")
-    common.add_common_arguments(parser)
+    parser = common.link_parser("Eb/N0 at BER 1e-4 with acquisition and tracking in the loop "
+                                "against ideal synchronization", sweep=True)
     parser.add_argument("--k", type=int, default=1024, help="information bits per burst")
     parser.add_argument("--start", type=float, help="first Eb/N0 point in dB (default: the ideal result)")
     parser.add_argument("--step", type=float, default=0.25, help="Eb/N0 step in dB before the secant steps")

@@ -1,6 +1,5 @@
 """Slips and missed bursts of the present loops against the earlier loops, on the same bursts."""
 
-import argparse
 import multiprocessing
 import sys
 import time
@@ -86,17 +85,13 @@ def paired_task(task):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Paired slips of the earlier and present loops at the K = 1,024 "
-                                                 "operating point")
-    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
+    parser = common.link_parser("Paired slips of the earlier and present loops at the K = 1,024 "
+                                "operating point")
     parser.add_argument("--bursts", type=int, default=800, help="bursts per build")
-    parser.add_argument("--chunk", type=int, default=8, help="bursts per worker task")
-    parser.add_argument("--build", choices=["default", "lean", "both"], default="both")
     parser.add_argument("--old-loops", default=OLD_LOOPS, help="revision that holds the earlier loops")
     args = parser.parse_args()
     acq_paired.OLD = acq_paired.load_old_model(args.old_loops)
-    builds = ["default", "lean"] if args.build == "both" else [args.build]
+    builds = common.builds(args)
     profile = common.link_profile(1024)
     print(f"sync-paired: {args.bursts} bursts per build, K = 1,024, earlier loops of {args.old_loops[:12]}, "
           f"jobs {args.jobs}", flush=True)
