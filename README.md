@@ -487,6 +487,16 @@ acquisition known issue below.
   must wait that long before changing `RING_BASE` or `RING_SIZE` (Interface,
   Reset, quiesce and idle). fol_ingress has no part in `STATUS.IDLE`, and
   giving it one needs a new port and its wiring in fol_top.
+  The top-level test `test_idle.py::ring_move_after_idle` (both builds) is
+  a strict expected failure for this reason. It resets all 128 channels
+  under quiesce with four of them in mid-burst and moves `RING_BASE` at the
+  first `STATUS.IDLE`, which reads 1 ten cycles after the requests, while
+  the four profile holders are released only later.
+- The top-level tests `test_level.py::low_level` and `low_behind_high` (both
+  builds) are strict expected failures, because the model itself decodes a
+  burst at 32 LSB (−36 dBFS) and Es/N0 12 dB with CRC_FAIL. The design
+  matches the model on every spilled LLR and header. `high_level` (1,024
+  LSB) passes.
 - On a machine with two free cores the whole `.ci/run` is estimated at 80
   to 90 minutes, inside the 120 minutes that CI allows but far above the
   half hour aimed at. The estimate adds half the CPU time of each target
