@@ -1,5 +1,7 @@
 """Top-level test of STATUS.IDLE after channel resets under quiesce"""
 
+import os
+
 import cocotb
 import numpy as np
 import pytest
@@ -13,18 +15,23 @@ CHANNELS = [1, 40, 77, 126]
 ALL_CHANNELS = 128
 SLOT_CYCLES = 20
 
-# Under quiesce every pending reset needs a slot of its own, so the last of
-# 128 requests is picked no earlier than 127 slots after the first request.
-# STATUS.IDLE covers every pending request, so it cannot read 1 sooner.
-LEAST_IDLE_CYCLES = (ALL_CHANNELS - 1) * SLOT_CYCLES
+# STATUS.IDLE rises 20·(r − 1) + 121 to 20·(r − 1) + 141 cycles after r
+# requests under quiesce (lean: 20 fewer), the lower bound counted from the
+# first request and the upper from the last. The poll times are taken from
+# the testbench's side of the APB transfers, so they get a few cycles of slack.
+LEAN = os.environ.get("FOL_FADE_EN", "1") == "0"
+IDLE_RISE = (121 - 20 * LEAN, 141 - 20 * LEAN)
+LEAST_IDLE_CYCLES = SLOT_CYCLES * (ALL_CHANNELS - 1) + IDLE_RISE[0]
+MOST_IDLE_CYCLES = SLOT_CYCLES * (ALL_CHANNELS - 1) + IDLE_RISE[1]
+POLL_SLACK = 4
 
 # Quiet time after the source stops, longer than a sample spends in the intake
 # FIFO when one channel sends every 50 cycles, so that no sample is left to
 # carry a reset
 DRAIN_CYCLES = 60
 
-# Quiesce is held this long after STATUS.IDLE, past the specification's bound
-# of 2,680 cycles on the write-back of the last of 128 resets
+# Quiesce is held this long after STATUS.IDLE, longer than the specification's
+# bound on the write-back of the last of 128 resets
 HOLD_CYCLES = 3_000
 MAX_IDLE_POLLS = 4_000
 
@@ -69,8 +76,8 @@ async def ring_move_after_idle(dut):
     Four channels are in mid-burst, holding a profile copy and a ring
     reservation, when the source stops and quiesce is set. Every channel is
     then reset at once, with no wait. No reset may take effect after the
-    move: STATUS.IDLE must not rise before the last reset could have been
-    picked, every holder count must be 0 after the move and stay so, and no
+    move: STATUS.IDLE must rise within the specification's window after the
+    requests, every holder count must be 0 after the move and stay so, and no
     counter or interrupt may change while quiesce is held. After the resume a
     fresh burst on every channel must land at unit 0 of its ring at the new
     base and decode bit-exact against the model.
@@ -116,28 +123,38 @@ async def ring_move_after_idle(dut):
         env.error(f"stimulus: {holders(before)} profile holders at quiesce, expected {len(CHANNELS)}")
 
     # Reset all 128 channels at once
-    request_at = now_cycles()
+    requests = []
     for word in range(4):
         await regs.write("CH_RESET", 0xFFFFFFFF, word)
+        requests.append(now_cycles())
 
     # Move the rings at the first STATUS.IDLE
     idle_mask = regs.const("STATUS_IDLE")
     polls = 0
-    while not await regs.read("STATUS") & idle_mask:
+    last_busy = None
+    while True:
+        started = now_cycles()
+        if await regs.read("STATUS") & idle_mask:
+            break
+        last_busy = started
         polls += 1
         if polls > MAX_IDLE_POLLS:
-            env.error(f"STATUS.IDLE still 0 after {polls} polls, {now_cycles() - request_at} cycles")
+            env.error(f"STATUS.IDLE still 0 after {polls} polls, {now_cycles() - requests[0]} cycles")
             env.check(final=True)
-    idle_at = now_cycles() - request_at
+    idle_at = started - requests[0]
     await regs.write("RING_BASE_LO", NEW_RING_BASE & 0xFFFFFFFF)
     await regs.write("RING_BASE_HI", NEW_RING_BASE >> 32)
     moved = await snapshot(regs)
+    busy_at = None if last_busy is None else last_busy - requests[-1]
     moved_aw, moved_ar = env.monitor.count["aw"], env.monitor.count["ar"]
-    dut._log.info("STATUS.IDLE read 1 %d cycles after the first reset request (%d polls); after the move: %s",
-                  idle_at, polls, moved)
-    if idle_at < LEAST_IDLE_CYCLES:
-        env.error(f"STATUS.IDLE read 1 {idle_at} cycles after 128 reset requests under quiesce, before the last "
-                  f"of them can have been picked ({LEAST_IDLE_CYCLES} cycles)", defer=True)
+    dut._log.info("STATUS.IDLE read 1 %d cycles after the first reset request, last read 0 %s cycles after the "
+                  "last one (%d polls); after the move: %s", idle_at, busy_at, polls, moved)
+    if idle_at < LEAST_IDLE_CYCLES - POLL_SLACK:
+        env.error(f"STATUS.IDLE read 1 {idle_at} cycles after the first of 128 reset requests under quiesce, "
+                  f"before the last of them can have come back ({LEAST_IDLE_CYCLES} cycles)", defer=True)
+    if busy_at is not None and busy_at > MOST_IDLE_CYCLES + POLL_SLACK:
+        env.error(f"STATUS.IDLE still read 0 {busy_at} cycles after the last reset request, later than "
+                  f"{MOST_IDLE_CYCLES} cycles", defer=True)
     if holders(moved):
         env.error(f"{holders(moved)} profile holders left after STATUS.IDLE and the move: the resets of their "
                   f"channels had not yet come back", defer=True)
