@@ -72,19 +72,30 @@ to a stream that keeps to the pacing rule of section Sample intake.
 
 To reset the block while the rest of the system keeps running, first set
 ``CTRL.QUIESCE``. The block then accepts no samples, starts no new AXI
-transaction, completes every transaction already started, and sets
-``STATUS.IDLE`` once no transaction is outstanding. Only then may you pulse
-``i_rst_n``. Clearing ``CTRL.QUIESCE`` without a reset resumes operation, but
-samples that arrived in the meantime were not accepted and bursts in progress
-are lost or flagged, depending on where they were.
+transaction and completes every transaction already started. ``STATUS.IDLE``
+reads 1 while ``CTRL.QUIESCE`` is set and the block has nothing left to do:
 
-``STATUS.IDLE`` does not wait for channel resets. Under quiesce no sample
-carries a reset, so resets go one per slot, and a reset that takes effect
-after ``STATUS.IDLE`` has risen still discards a burst being stored and moves
-its ring's write position and usage back. If you reset channels under
-quiesce before you change ``RING_BASE`` or ``RING_SIZE``, write
-``CH_RESET`` at least 500 cycles after setting ``CTRL.QUIESCE``, so that the
-intake is empty, and then wait 2,680 cycles (section Reset requests).
+- no AXI transaction is outstanding or about to start;
+- the intake FIFO is empty;
+- no channel reset is pending, and none is requested in that cycle;
+- no token is in flight in the front-end pipeline;
+- no profile copy released by a written-back token is still to be counted.
+
+Only then may you pulse ``i_rst_n``. Clearing ``CTRL.QUIESCE`` without a
+reset resumes operation, but samples that arrived in the meantime were not
+accepted and bursts in progress are lost or flagged, depending on where they
+were.
+
+Channel resets are part of ``STATUS.IDLE``, so you can write ``CH_RESET`` (or
+``CH_ENABLE``) at any time after setting ``CTRL.QUIESCE`` and then poll
+``STATUS.IDLE``. Every ``STATUS`` read whose setup phase comes after the
+access phase of that write reads 0 until every requested reset has taken
+effect at fol_spill and its token has been written back to fol_ingress. When
+it reads 1, no reset is left to move a ring's write position or usage back,
+and ``PROF_HOLD`` holds its final counts. If you reset channels under
+quiesce before you change ``RING_BASE`` or ``RING_SIZE``, you can therefore
+change them as soon as ``STATUS.IDLE`` reads 1. Section Idle of the intake
+gives the cycle at which the front end's part rises.
 
 No port accepts a transfer while the logic behind it is in reset.
 

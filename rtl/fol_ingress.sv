@@ -33,7 +33,9 @@ module fol_ingress
     // Overflow
     output logic                      o_evt_overflow,
     output logic         [  CH_W-1:0] o_evt_overflow_ch,
-    output logic                      o_init_done
+    output logic                      o_init_done,
+    // Part of STATUS.IDLE
+    output logic                      o_idle
 );
 
   localparam int FIFO_DEPTH = 16;
@@ -264,6 +266,12 @@ module fol_ingress
     end
   end
 
+  // Report idle with no request, token or sample left and no release due.
+  // A request counts from its own cycle, because fol_regs can capture a
+  // STATUS read in the cycle after the CH_RESET write.
+  assign o_idle = !(|(pending_r | inflight_r | reset_inflight_r | i_ch_reset)) && !fifo_pop_valid &&
+      !hold_rel_r;
+
   // Sample data holds no control state
   always_ff @(posedge i_clk) begin
     if (pick_phase) begin
@@ -404,6 +412,14 @@ module fol_ingress
   a_rec_read_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_r && tok_valid_r |-> ram_read_r)
   else $error("fol_ingress: token of channel %0d issued without a record read", tok_ch_r);
+
+  a_idle_picks_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !pick_sample && !pick_reset)
+  else $error("fol_ingress: token picked while idle");
+
+  a_idle_no_write_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle && slot_r |-> !i_wb_tok.valid)
+  else $error("fol_ingress: channel %0d written back while idle", i_wb_tok.ch);
 
   a_fifo_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= FIFO_CNT_W'(FIFO_DEPTH))

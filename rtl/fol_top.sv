@@ -147,6 +147,7 @@ module fol_top
   ring_free_t                         free;
   logic                               abort_valid;
   logic         [      CH_W-1:0]      abort_ch;
+  logic                               ingress_idle;
   logic                               spill_idle;
   logic                               jobq_idle;
   logic                               out_idle;
@@ -231,7 +232,7 @@ module fol_top
       .o_irq           (o_irq)
   );
 
-  assign idle = spill_idle && jobq_idle && out_idle && arb_idle;
+  assign idle = ingress_idle && spill_idle && jobq_idle && out_idle && arb_idle;
 
   // Pick each unit's fields out of the register set
   always_comb begin
@@ -315,7 +316,8 @@ module fol_top
       .o_hold_rel_copy  (hold_rel_copy),
       .o_evt_overflow   (evt.overflow),
       .o_evt_overflow_ch(overflow_ch),
-      .o_init_done      (init_done)
+      .o_init_done      (init_done),
+      .o_idle           (ingress_idle)
   );
 
   fol_acq u_acq (

@@ -47,6 +47,9 @@ read the configuration fields they use on ``i_cfg`` (``ingress_cfg_t`` and
    * - fol_ingress ``o_init_done``
      - out
      - initialization sweep ended
+   * - fol_ingress ``o_idle``
+     - out
+     - the unit's part of ``STATUS.IDLE`` (see Idle)
    * - fol_spill ``i_slot``, ``i_tok``, ``o_tok``
      - in, in, out
      - slot pulse, token from fol_mf, token for write-back
@@ -298,6 +301,37 @@ record for a reset token, the returned ``rec`` otherwise. If ``hold_in`` of
 the returned token is 1 and the written record has ``common.hold`` = 0,
 ``o_hold_rel_valid`` pulses in cycle 0 with ``hold_in_prof`` and
 ``hold_in_copy`` on ``o_hold_rel_prof`` and ``o_hold_rel_copy``.
+
+Idle
+~~~~
+
+``o_idle`` is high in a cycle exactly when all of these hold:
+
+- no bit of the pending reset vector is set, and ``i_ch_reset`` is 0;
+- no channel has a token of either kind in flight;
+- the intake FIFO is empty;
+- ``o_hold_rel_valid`` is low.
+
+It depends on ``i_ch_reset`` in the same cycle because fol_regs raises the
+request in the cycle after the access phase of the ``CH_RESET`` write, which
+can be the setup phase of the next ``STATUS`` read. fol_top combines
+``o_idle`` with the idle outputs of fol_spill, fol_jobq, fol_out and the
+write arbiter into ``STATUS.IDLE``. ``o_idle`` does not depend on
+``CTRL.QUIESCE``.
+
+A channel's reset token is picked in cycle 1 of a slot and written back at
+the slot edge 118 cycles later (lean: 98). When no other request, token or
+sample is left, ``o_idle`` rises in the cycle after that edge, 119 cycles
+after the pick (lean: 99), or one cycle later if the token releases a profile
+copy. Under quiesce, with the intake empty and no token in flight, r
+channels requested at once are picked one per slot by rule 2 within
+21 + 20·(r − 1) cycles, so ``o_idle`` rises again between 20·(r − 1) + 121
+and 20·(r − 1) + 141 cycles after the request (lean: 20 cycles fewer). For
+requests raised in several cycles, the lower bound counts from the first of
+them and the upper bound from the last. For all 128 channels that is at most
+2,681 cycles (lean: 2,661). At the top level the request is raised in the
+cycle after the access phase of the ``CH_RESET`` write, and a ``STATUS``
+read returns the value of its setup phase.
 
 Soft-symbol spill
 ~~~~~~~~~~~~~~~~~

@@ -322,8 +322,9 @@ Control and status
      - ``QUIESCE`` (``cfg.quiesce``), see "Reset, quiesce and idle"
    * - ``STATUS``
      - 0
-     - ``IDLE``: ``QUIESCE`` is set and no AXI transaction is outstanding
-       or about to start
+     - ``IDLE``: ``QUIESCE`` is set, no AXI transaction is outstanding or
+       about to start, and no channel reset, sample or token is left in the
+       front end, see "Reset, quiesce and idle"
    * - ``STATUS``
      - 1
      - ``INIT_DONE``: the context initialization after reset has ended

@@ -15,6 +15,9 @@ from tests.ingress.fol_types import COMMON, NUM_CH, REC, TOK, ingress_cfg_word
 FIFO_DEPTH = 16
 SLOT = 20
 SWEEP = 128
+# Idle again after 128 reset requests under quiesce with the intake empty, least
+# and most cycles from the request, by front-end stages (intake specification, Idle)
+QUIESCE_IDLE = {5: (2_661, 2_681), 4: (2_641, 2_661)}
 
 
 class IngressModel:
@@ -37,7 +40,7 @@ class IngressModel:
         self.overflow = None
         self.hold_rel = None
 
-    def outputs(self, quiesce):
+    def outputs(self, quiesce, ch_reset):
         slot = self.init_done and self.phase == SLOT - 1
         return {
             "tready": int(self.init_done and not quiesce),
@@ -46,7 +49,13 @@ class IngressModel:
             "tok": self.token() if slot else None,
             "overflow": self.overflow,
             "hold_rel": self.hold_rel,
+            "idle": int(self.idle(ch_reset)),
         }
+
+    def idle(self, ch_reset):
+        """No request pending or raised now, no token in flight, no sample queued and no release due."""
+        return (not (self.pending | self.inflight | self.reset_inflight | ch_reset) and not self.fifo
+                and self.hold_rel is None)
 
     def token(self):
         if self.tok is None:
@@ -167,6 +176,9 @@ class Bench:
                       "drops_disabled": 0}
         self.reset_edges = {}
         self.slot_count = 0
+        self.idle_cycles = 0
+        self.idle_rises = []
+        self.was_idle = 0
 
     def drive_cfg(self):
         self.dut.i_cfg.value = ingress_cfg_word(enable=self.cfg["enable"], quiesce=self.cfg["quiesce"],
@@ -222,11 +234,17 @@ class Bench:
             dut.i_ch_reset.value = ch_reset
             self.drive_cfg()
             await ReadOnly()
-            want = self.model.outputs(self.cfg["quiesce"])
+            want = self.model.outputs(self.cfg["quiesce"], ch_reset)
             got_tready = int(dut.o_s_axis_tready.value)
             assert got_tready == want["tready"], f"cycle {cycle}: TREADY {got_tready}, expected {want['tready']}"
             assert int(dut.o_init_done.value) == want["init_done"], f"cycle {cycle}: o_init_done"
             assert int(dut.o_slot.value) == want["slot"], f"cycle {cycle}: o_slot {int(dut.o_slot.value)}"
+            got_idle = int(dut.o_idle.value)
+            assert got_idle == want["idle"], f"cycle {cycle}: o_idle {got_idle}, expected {want['idle']}"
+            self.idle_cycles += got_idle
+            if got_idle and not self.was_idle:
+                self.idle_rises.append(cycle)
+            self.was_idle = got_idle
             self.check_events(cycle, want)
             if want["slot"]:
                 self.check_token(cycle, want["tok"])
@@ -400,6 +418,81 @@ async def reset_tokens(dut):
     for ch, cycle in requested.items():
         served = [edge for edge in bench.reset_edges.get(ch, []) if edge - (SLOT - 2) > cycle]
         assert served, f"channel {ch}: request of cycle {cycle} never served"
+
+
+@cocotb.test()
+async def idle_under_resets_and_traffic(dut):
+    """o_idle under traffic and resets, then under quiesce with samples queued and after 128 resets."""
+    bench = await start(dut, 14, 80000)
+    rng = random.Random(15)
+    hot = [20, 21, 90]
+    # Quiesce halfway through a stretch of bursts
+    quiesce = SWEEP + 10200
+    group = quiesce + 5
+    single = quiesce + 1500
+    full = single + 5000
+    end = full + SLOT + QUIESCE_IDLE[bench.fe_stages][1] + 20 * SLOT
+    marks = {}
+    phases = []
+
+    def traffic(cycle):
+        ch_reset = 0
+        transfer = None
+        model = bench.model
+        if cycle < SWEEP:
+            return None, 0
+        if cycle < quiesce:
+            # Bursts on a few channels, light traffic on all, then silence, with resets throughout
+            stretch = (cycle // 400) % 5
+            if stretch == 0 and rng.random() < 0.2:
+                transfer = sample_of(rng, rng.choice(hot))
+            elif stretch == 1 and rng.random() < 0.03:
+                transfer = sample_of(rng, rng.randrange(NUM_CH))
+            if rng.random() < 0.005:
+                ch_reset = 1 << rng.choice(hot + [rng.randrange(NUM_CH)])
+            return transfer, ch_reset
+        if cycle == quiesce:
+            bench.cfg["quiesce"] = 1
+            marks["queued"] = len(model.fifo)
+            marks["in flight"] = bin(model.inflight | model.reset_inflight).count("1")
+            # Offer a sample that quiesce refuses
+            return sample_of(rng, hot[0]), 0
+        if cycle == group:
+            # Every channel of a group while samples still wait in the intake
+            return None, sum(1 << ch for ch in range(0, NUM_CH, 3))
+        if single <= cycle < full - 10 * SLOT and bench.was_idle and model.phase == len(phases) % SLOT:
+            # One request at a time after an idle cycle, in each slot cycle in turn
+            phases.append(model.phase)
+            return None, 1 << rng.randrange(NUM_CH)
+        if cycle >= full and "full" not in marks and model.phase == 0:
+            # Every channel in cycle 0, the latest that misses the next pick
+            marks["full"] = cycle
+            marks["full idle before"] = int(model.idle(0))
+            return None, (1 << NUM_CH) - 1
+        return None, 0
+
+    await bench.run(end, traffic)
+    dut._log.info("stats: %s, idle in %d cycles, %d rises", bench.stats, bench.idle_cycles, len(bench.idle_rises))
+    dut._log.info("at quiesce: %d samples queued, %d channels with a token in flight", marks["queued"],
+                  marks["in flight"])
+    assert marks["queued"] > 0 and marks["in flight"] > 0, "quiesce found the intake empty"
+    before = [cycle for cycle in bench.idle_rises if SWEEP < cycle < quiesce]
+    dut._log.info("before quiesce: o_idle rose %d times", len(before))
+    assert len(before) >= 3, f"o_idle rose only {len(before)} times under traffic"
+    group_rise = min(cycle for cycle in bench.idle_rises if cycle > group)
+    dut._log.info("group of %d resets under quiesce: idle %d cycles after the request",
+                  len(range(0, NUM_CH, 3)), group_rise - group)
+    singles = [cycle for cycle in bench.idle_rises if single < cycle <= full]
+    dut._log.info("%d single resets, requested in slot cycles %s", len(singles), phases)
+    assert len(singles) >= SLOT, f"only {len(singles)} single resets rose idle again"
+    assert marks["full idle before"], "not idle before the reset of every channel"
+    rise = [cycle for cycle in bench.idle_rises if cycle > marks["full"]]
+    assert rise, "o_idle did not rise after the reset of every channel"
+    latency = rise[0] - marks["full"]
+    least, most = QUIESCE_IDLE[bench.fe_stages]
+    dut._log.info("128 resets under quiesce: idle %d cycles after the request, bounds %d to %d", latency, least,
+                  most)
+    assert least <= latency <= most, f"o_idle rose {latency} cycles after 128 reset requests, not {least} to {most}"
 
 
 @pytest.mark.parametrize("fe_stages", [5, 4])

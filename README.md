@@ -481,12 +481,6 @@ acquisition known issue below.
   1,600 to 2,000 cycles, not run), completes normally instead of as ABORTED.
   The ingress load tests check the pick bounds, and no top-level test runs a
   group reset at full load with a burst ending at the request.
-- `STATUS.IDLE` does not wait for channel resets. Under quiesce the last of
-  128 resets is written back up to 2,680 cycles after the request, and a
-  later reset still moves its ring's write position and usage back, so you
-  must wait that long before changing `RING_BASE` or `RING_SIZE` (Interface,
-  Reset, quiesce and idle). fol_ingress has no part in `STATUS.IDLE`, and
-  giving it one needs a new port and its wiring in fol_top.
 - On a machine with two free cores the whole `.ci/run` is estimated at 80
   to 90 minutes, inside the 120 minutes that CI allows but far above the
   half hour aimed at. The estimate adds half the CPU time of each target
