@@ -94,8 +94,8 @@ effect at fol_spill and its token has been written back to fol_ingress. When
 it reads 1, no reset is left to move a ring's write position or usage back,
 and ``PROF_HOLD`` holds its final counts. If you reset channels under
 quiesce before you change ``RING_BASE`` or ``RING_SIZE``, you can therefore
-change them as soon as ``STATUS.IDLE`` reads 1. Section Idle of the intake
-gives the cycle at which the front end's part rises.
+change them as soon as ``STATUS.IDLE`` reads 1. Section Idle gives the cycle
+at which the front end's part rises after the requests.
 
 No port accepts a transfer while the logic behind it is in reset.
 
