@@ -792,7 +792,7 @@ listed in the README's known issues.
      - ``STATUS.IDLE`` can read 1 under quiesce while resets are pending, and a later reset still moves a ring's write position and usage back.
      - low
      - fol_ingress has an idle output, low while a reset is pending or requested in that cycle, a token is in flight, the intake FIFO holds a sample or a profile copy release is due, and fol_top puts it into ``STATUS.IDLE``. The interface drops the software wait of 2,680 cycles and gives the cycle at which the output rises.
-     - ``idle_under_resets_and_traffic`` in ``test_ingress`` (o_idle 2,661 to 2,681 cycles after 128 reset requests under quiesce, lean 2,641 to 2,661), and the output checked against the test model in every cycle of every fol_ingress unit and load test, both builds
+     - ``idle_under_resets_and_traffic`` in ``test_ingress`` (o_idle 2,661 to 2,681 cycles after 128 reset requests under quiesce, lean 2,641 to 2,661), the output checked against the test model in every cycle of every fol_ingress unit and load test, and ``ring_move_after_idle`` in ``test_idle`` (``RING_BASE`` moved at the first ``STATUS.IDLE`` after 128 resets under quiesce), both builds
    * - I12
      - The architecture text said a sample waits for any token of its channel and that the record is written during the next slot. The fol_mf and fol_fade section did not say they keep no per-channel state. The test model let a sample behind a reset token capture a profile copy. No check counted samples behind a reset token in flight.
      - low
