@@ -196,9 +196,6 @@ async def ring_move_after_idle(dut):
 
 
 # pytest entry points
-IDLE_IGNORES_INTAKE = ("STATUS.IDLE covers only the AXI transactions, so it reads 1 while the channel resets are still "
-                       "pending and their holder counts fall after the ring move")
-TESTS = [pytest.param("ring_move_after_idle", marks=pytest.mark.xfail(strict=True, raises=AssertionError,
-                                                                      reason=IDLE_IGNORES_INTAKE))]
+TESTS = ["ring_move_after_idle"]
 
 test_idle, test_idle_lean = top_entries("test_idle", TESTS)

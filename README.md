@@ -481,17 +481,6 @@ acquisition known issue below.
   1,600 to 2,000 cycles, not run), completes normally instead of as ABORTED.
   The ingress load tests check the pick bounds, and no top-level test runs a
   group reset at full load with a burst ending at the request.
-- `STATUS.IDLE` does not wait for channel resets. Under quiesce the last of
-  128 resets is written back up to 2,680 cycles after the request, and a
-  later reset still moves its ring's write position and usage back, so you
-  must wait that long before changing `RING_BASE` or `RING_SIZE` (Interface,
-  Reset, quiesce and idle). fol_ingress has no part in `STATUS.IDLE`, and
-  giving it one needs a new port and its wiring in fol_top.
-  The top-level test `test_idle.py::ring_move_after_idle` (both builds) is
-  a strict expected failure for this reason. It resets all 128 channels
-  under quiesce with four of them in mid-burst and moves `RING_BASE` at the
-  first `STATUS.IDLE`, which reads 1 ten cycles after the requests, while
-  the four profile holders are released only later.
 - The top-level tests `test_level.py::low_level` and `low_behind_high` (both
   builds) are strict expected failures, because the model itself decodes a
   burst at 32 LSB (−36 dBFS) and Es/N0 12 dB with CRC_FAIL. The design
