@@ -4,7 +4,6 @@ import os
 
 import cocotb
 import numpy as np
-import pytest
 from cocotb.triggers import ClockCycles
 
 from model import burst, channel, frontend, records
