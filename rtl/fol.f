@@ -18,6 +18,7 @@ rtl/fol_regs_prof.sv
 rtl/fol_regs_cnt.sv
 rtl/fol_regs.sv
 rtl/fol_ingress.sv
+rtl/fol_slot_input.sv
 rtl/fol_cordic.sv
 rtl/fol_acq_vertex.sv
 rtl/fol_acq.sv
@@ -34,6 +35,8 @@ rtl/fol_siso.sv
 rtl/fol_ilv.sv
 rtl/fol_out.sv
 rtl/fol_jobq_fetch.sv
+rtl/fol_jobq_head.sv
+rtl/fol_jobq_decode.sv
 rtl/fol_ilv_chk.sv
 rtl/fol_siso_acs.sv
 rtl/fol_siso_ctrl.sv
