@@ -579,9 +579,9 @@ with the weight of every update. The residual phase error comes from the
 same time-varying loop driven by the measured term noise, and its SNR loss
 is that of the mean of cos φ. Quarter-cycle excursions come from the mean
 first-passage time of a first-order loop with the measured weighted S-curve
-to a quarter cycle. For a sine S-curve and a barrier of half a cycle this is
-the standard formula T = π²·ρ·I0(ρ)²/(2·BL·T), which is given for the narrow
-stage. Pull-in is simulated on the mean S-curve of each class of term,
+to a quarter cycle. For a sine S-curve and a barrier of half a cycle it is
+half of the standard formula T = π²·ρ·I0(ρ)²/(2·BL·T), the mean time to a
+slip of a whole cycle, which is given for the narrow stage. Pull-in is simulated on the mean S-curve of each class of term,
 noise-free, from a frequency error at the end of the lead, and the share of
 bursts takes a Gaussian error with the RMS of acquisition (0.0022 cycle per
 symbol).
@@ -674,7 +674,9 @@ symbol).
      - 0.0025 cycle per symbol, 0.26 of bursts
      - 0.0028 cycle per symbol, 0.19 of bursts
 
-The last row shows why a schedule stays. The narrow stage alone does not
+The pole radius over a pilot period stays at 0.9965 or less in both
+stages for every profile with P from 1 to 31 and D from 8 to 128, at a
+delay of 6 and of 7 updates. The last row shows why a schedule stays. The narrow stage alone does not
 pull in the frequency error of acquisition, and the lead does not reduce
 it (0.0022 cycle per symbol RMS before and after the lead at any lead
 weight tried), because 18 known symbols carry less frequency information
@@ -727,10 +729,15 @@ A single group of four pilots is too weak to decide a slip at the
 operating point. Its vector has a mean of 3.3 standard deviations per part
 at K = 1,024, and a single group found 3/16 cycle or more on 5.1e-3 of the
 groups measured, a third of the K = 1,024 bursts. The leaky sum with decay
-1/2 carries the evidence of about three groups. A slip to a quarter cycle
-moves its angle to 45° at the first group after the slip and to 72° at the
-second, where the correction fires, so a slip costs at most two group
-spacings (72 symbols).
+1/2 carries the evidence of about three groups. The weighted pilot terms
+themselves pull a quarter-cycle step of the carrier back within about one
+group, so such a step usually ends before the sum reaches the threshold,
+and it is then neither corrected nor counted. The correction catches what
+the loop does not pull back: a lock at half a cycle, and an error that the
+pull-in holds near a quarter cycle, which moves the angle of the sum to 45°
+at the first group and to 72° at the second, where it fires. The false
+corrections are given at zero loop error and with the residual phase error
+of each stage held over the memory of the sum.
 
 .. list-table::
    :header-rows: 1
@@ -742,15 +749,24 @@ spacings (72 symbols).
    * - Group vector mean over its spread per part
      - 3.27
      - 3.96
-   * - False corrections per group / per burst
-     - 1.6e-7 / 1.0e-5
-     - 2.3e-10 / 1.2e-9
+   * - False corrections per group at zero loop error
+     - 1.6e-7
+     - 2.3e-10
+   * - Same with the loop's phase error, wide / narrow stage
+     - 2.7e-5 / 3.9e-7
+     - 5.7e-7 / 9.7e-10
+   * - False corrections per burst
+     - 1.3e-4
+     - 2.3e-6
    * - Groups from a quarter-cycle slip to its correction
      - 2
      - 2
-   * - Real bursts dropped by pilot verification
+   * - Real bursts dropped by pilot verification, ideal synchronization
      - 4.5e-7
      - 1.4e-9
+   * - Same with the pull-in and the noise of the wide stage
+     - 2.9e-4
+     - 6.1e-5
    * - Noise tracks kept by pilot verification
      - 0.14
      - 0.11
@@ -768,10 +784,13 @@ above has not yet been redone with it.
 Verdict
 ^^^^^^^
 
-The noise meets the slip bound of 1e-4 per detected burst at both points.
-At K = 1,024 the false corrections (1.0e-5) and the excursions of the wide
-stage (9.5e-7) dominate, and the narrow stage adds nothing measurable. The
-loops cost about 0.05 dB in the narrow stage and 0.2 dB in the wide one,
+At K = 64 the noise meets the slip bound of 1e-4 per detected burst
+(2.3e-6 false corrections). At K = 1,024 it does not: the false
+corrections in the four groups of the wide stage, with its residual phase
+error of 12°, come to 1.3e-4 per burst, while the narrow stage adds
+nothing measurable. Gating the correction on two groups in a row, or
+raising its threshold in the wide stage, are the candidate fixes, and
+neither is budgeted yet. The loops cost about 0.05 dB in the narrow stage and 0.2 dB in the wide one,
 which covers 7 % of a K = 1,024 burst and most of a K = 64 burst. The
 pull-in does not meet the bound: 3.1e-4 to 2.2e-3 of the K = 1,024 bursts
 and 1.2e-4 to 8.4e-4 at K = 64 reach a quarter cycle in the wide stage.
@@ -782,6 +801,251 @@ Cramér-Rao bound at 0.002, while the bound over the preamble and the lead
 together, which share one phase reference, is about 0.0009. A data-aided
 frequency estimate over both at the end of the lead is therefore the next
 step.
+
+Model results, not yet in RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The loops of this budget exist only in a copy of the front end in
+``dv/link/track.py``. It runs fol_acq, fol_fade and fol_mf of the bit-exact
+model, replaces the loop update of fol_sync and adds the group statistic,
+the slip correction and pilot verification after fol_mf. The bit-exact model
+in ``dv/model`` keeps the present loops, because it must match the RTL, and
+the copy's present-loop path reproduced its spill exactly on the bursts
+checked. ``make link-track-paired`` passes the same bursts and noise through
+the present loops and the new ones, in floating point (NCO phase advanced
+without truncation, group tests with the angle) and in fixed point (the
+record's integer widths and the comparisons the RTL would make). Because
+the gains give exact integer updates, the two versions differ only there.
+
+A slip is a detected burst in which, at the last pilot of a group or at the
+last strobe, the NCO phase (with the phase of fol_fade's estimate in the
+default build) is a quarter cycle or more from the channel's carrier, or the
+strobe is half a symbol or more from the symbol it stands for. A
+synchronization failure is a detected burst that fails to decode with the
+loops and decodes with ideal synchronization on the same noise. The second
+figure includes ordinary noise failures near the operating point, so only
+the first is held to the bound of 1e-4. The twin is built from the burst
+without offsets plus the received noise turned back by the channel's
+carrier. A job whose first symbol is not the first data symbol counts as
+missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 11 11 11 11 11 11
+
+   * - Point and loops
+     - Slips
+     - Sync failures
+     - Missed
+     - Jobs off the first data symbol
+     - Corrections
+     - Pilot drops
+     - Bursts
+   * - K = 1,024, default, present
+     - 5 of 232
+     - 5
+     - 8
+     - 3
+     -
+     -
+     - 240
+   * - Same, new, fixed point
+     - 2 of 232
+     - 3
+     - 8
+     - 0
+     - 11
+     - 3
+     - 240
+   * - K = 1,024, lean, present
+     - 3 of 231
+     - 4
+     - 9
+     - 6
+     -
+     -
+     - 240
+   * - Same, new, fixed point
+     - 1 of 236
+     - 2
+     - 4
+     - 0
+     - 6
+     - 1
+     - 240
+   * - K = 64, default, present
+     - 0 of 396
+     - 7
+     - 4
+     - 0
+     -
+     -
+     - 400
+   * - Same, new, floating and fixed point
+     - 3 of 394
+     - 8
+     - 6
+     - 0
+     - 9
+     - 2
+     - 400
+   * - K = 64, lean, present
+     - 1 of 397
+     - 7
+     - 3
+     - 0
+     -
+     -
+     - 400
+   * - Same, new, floating and fixed point
+     - 0 of 396
+     - 5
+     - 4
+     - 0
+     - 4
+     - 1
+     - 400
+
+The K = 1,024 points ran at 4.50 dB (default) and 4.46 dB (lean), and the
+K = 64 points at 7.80 and 7.81 dB, ideal synchronization plus 0.5 dB. The
+floating-point version ran on all 800 K = 64 bursts with counts equal to the
+fixed-point version, and at K = 1,024 on the 48 bursts of the table below.
+A pilot drop counts every track that pilot verification ended, noise
+commits included.
+
+The edges ran with the new loops in fixed point, default build, at the
+operating points, with every burst at the edge and its sign drawn at random.
+The step is a quarter-cycle jump of the carrier at a random time in the
+narrow stage. Its slips count the step itself whenever a group end falls
+before the loop has pulled the error under a quarter cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 12 12 12 12
+
+   * - Edge and loops
+     - Slips
+     - Sync failures
+     - Missed
+     - Corrections
+     - Pilot drops
+   * - K = 1,024, symbol clock ±100 ppm
+     - 0 of 46
+     - 1
+     - 2 of 48
+     - 2
+     - 0
+   * - K = 1,024, carrier ±0.02 cycle per symbol
+     - 0 of 45
+     - 1
+     - 3 of 48
+     - 4
+     - 3
+   * - K = 1,024, Doppler rate ±9.5e-7 cycle per symbol²
+     - 4 of 46
+     - 2
+     - 2 of 48
+     - 11
+     - 0
+   * - K = 1,024, quarter-cycle step, present loops
+     - 27 of 48
+     - 13
+     - 0 of 48
+     -
+     -
+   * - Same, new loops
+     - 22 of 48
+     - 3
+     - 0 of 48
+     - 18
+     - 0
+   * - K = 1,024, no edge, floating point / fixed point
+     - 0 / 0 of 46
+     - 1 / 2
+     - 2 / 2 of 48
+     - 2 / 2
+     - 0 / 0
+   * - K = 64, symbol clock ±100 ppm
+     - 0 of 95
+     - 1
+     - 1 of 96
+     - 3
+     - 1
+   * - K = 64, carrier ±0.02 cycle per symbol
+     - 0 of 94
+     - 0
+     - 2 of 96
+     - 2
+     - 1
+   * - K = 64, Doppler rate ±9.5e-7 cycle per symbol²
+     - 1 of 95
+     - 1
+     - 1 of 96
+     - 3
+     - 1
+
+What the model shows, on these counts:
+
+* Slips against the channel truth fall at K = 1,024 from 5 to 2 (default)
+  and from 3 to 1 (lean) of about 232 detected bursts, and
+  synchronization failures from 5 to 3 and from 4 to 2. The slip share of
+  the new loops, 8.6e-3 and 4.2e-3, still misses the bound of 1e-4 by far,
+  as the budget's verdict expects. At K = 64 the two versions are level
+  within the counts (3 against 0 and 0 against 1 slips, 8 against 7 and 5
+  against 7 synchronization failures).
+* No job started off the first data symbol with the new loops, against 3
+  and 6 with the present ones. Those jobs are what makes the lean build
+  miss more bursts with the present loops (9 against 8 here, 4.05 % against
+  2.45 % in ``make link-sync``). All 6 of the lean build began on the first
+  data symbol (the first 40 symbols agree at no shift) and slipped later, by
+  a symbol of the strobe in 4 and by half a cycle of the carrier in 2. The
+  alignment test of the link scripts scores the whole burst, so it counts
+  such a burst as missed instead of slipped. The fix is the loops, which
+  left none of these jobs in either build (the lean build missed 4 of 240),
+  and the alignment test should score only the start of the burst, which
+  is not changed here. Acquisition and lead verification alone missed 20
+  and 18 of the same 1,000 bursts in the default and the lean build (a side
+  check on the model at 4.48 dB, not a make target).
+* The slip correction recovers a quarter-cycle carrier step: 3
+  synchronization failures in 48 against 13 with the present loops.
+* Pilot verification removed every noise job that the present loops
+  stored, but at K = 64 and at the frequency edge it also dropped real
+  bursts (missed 6 against 4, and 3 drops in 48 at the edge), more than the
+  budget's 6.1e-5 and 2.9e-4.
+* The symbol-clock edges of ±100 ppm cost nothing measurable. At the
+  Doppler-rate limit the steady lag was 0.02 to 0.03 cycle as budgeted, but
+  the 4 slips in 46 bursts and 11 corrections were not explained in this
+  work (one slip examined happened in the pull-in).
+
+The RTL stage needs the following, with cell counts estimated, not
+synthesized:
+
+* fol_sync: two fixed gain sets (the narrow ones are 3 times a shift) with
+  the weight shift by the class of the term, the stage from the group count,
+  the frequency load at the switch from a 24-bit sum of frequency
+  differences over the 32 data updates, and the quarter-cycle phase step.
+  The rate integrator, its clamp and the programmable shifts go. About
+  +100 cells.
+* fol_mf: the class bits of each error term, the group vector into the
+  leaky sum (two 14-bit add-and-halve paths), the 77/32 angle test and the
+  quarter decision, the verification sum (reusing ``vfy`` after the lead),
+  and the group count. About +800 cells.
+* fol_spill and fol_regs: the drop of a stored burst, which rewinds the
+  write position as a channel reset does, a drop counter of its own, and a
+  correction count in a reserved byte of the header and status record.
+  About +250 cells.
+* The context record: the new state (sum 26 bits, group count 3, frequency
+  sum 24, class 2, correction count 4) needs about 59 bits, against 26 freed
+  (``rate``, ``trate`` and the reserved bits of the sync slice) and the 12
+  of ``vfy`` after the lead. The remaining 21 bits must come from another
+  field, for example the fade slope, which is off at reset, so the record
+  stays at 512 bits.
+
+The four front-end units would grow by about 1,150 cells, inside the
+allowance of 118,000 (110,135 today). Before the RTL the model still needs
+a timing-slip statistic (review row P4), a correction that does not fire on
+the noise of the wide stage (P2), and the joint frequency estimate over
+preamble and lead (P6).
 
 Area
 ~~~~

@@ -23,7 +23,10 @@ against the RTL. The rows I belong to the reset schedule of the intake, which
 was changed after a fault found in the built design. The rows I2 to I7 come
 from the review of the first proposed fix, which used aged requests, and were
 answered by the schedule that was built. The rows I8 on come from a second
-review of the schedule as built. Each row
+review of the schedule as built. The rows P belong to the pilot-anchored
+carrier and timing loops. Their loop budget was reviewed before their RTL,
+in its first version with one bandwidth (architecture document, section
+Tracking loop budget), and the answers refer to the budget as revised. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -798,3 +801,48 @@ listed in the README's known issues.
      - low
      - Texts corrected, and the test model takes no copy from the idle record. No cover point was added. The existing cover files have none for fol_ingress, fol_spill's is bound in the spill unit tests and at the top level, none of which was shown to reach the case, and ``make coverage`` fails on an unhit point. Instead the restart load cases count such samples by distance and fail without one, and ``restart_group_after_enable`` also fails without one a single slot behind.
      - ``test_ingress`` and ``test_ingress_reset_load`` (``restart_group_after_enable``, ``restart_all_in_groups``), both builds
+   * - P1
+     - Pilot verification at half the expected sum drops 2.5 % of real K = 1,024 bursts and 1.0 % of K = 64 bursts once the pull-in from the handover frequency error is counted. The budget took 5.1e-4 and 7.7e-5 from ideal synchronization.
+     - high
+     - The threshold is now a quarter of the expected sum, the wide stage pulls in over groups 1 to 4, and the budget takes the miss rate from the wide stage's pull-in over a Gaussian handover error and from its phase noise: 2.9e-4 at K = 1,024 and 6.1e-5 at K = 64. The noise tracks kept rise to 14 % and 11 %. The detection budget has not been redone with them.
+     - ``make link-budget``, and the drops and missed bursts of ``make link-track-paired`` (architecture document, model results)
+   * - P2
+     - The false-correction rate leaves out the loop's own phase error. With it the reviewer's simulation gives 8.5e-5 per K = 1,024 burst, not 9.6e-6.
+     - medium
+     - The budget now convolves the residual phase error of each stage, held over the memory of the sum. At K = 1,024 this gives 1.3e-4 per burst, nearly all from the wide stage, which misses the slip bound. The verdict says so. Gating the correction on two groups in a row is not budgeted yet.
+     - ``make link-budget``. The fix is open until the RTL.
+   * - P3
+     - A real quarter-cycle carrier step is not corrected: the weighted pilot terms pull the loop back within about one group, and the sum reaches 3/16 cycle in only 7 % to 21 % of noisy runs, sometimes after the error has gone, which over-corrects.
+     - medium
+     - No change to the rule. Pulling a step back is what the pilot weight is for, and a single group cannot decide a quarter cycle on noise (5.1e-3 of groups at 3/16 cycle). The text no longer claims that a step is held until the correction. Over-corrections are what the false-correction figure of P2 counts. The cost of a step is measured on paired bursts, and step cases with an expected count become tests with the RTL.
+     - ``make link-track-paired TRACK_ARGS="--edge step --k 1024"``. Step tests open until the RTL.
+   * - P4
+     - Nothing detects a timing slip. A strobe one symbol off gives group angles of about 20° and passes the slip check and pilot verification, and the timing S-curve is back at 0 at one symbol.
+     - medium
+     - Not fixed. The model prototype has no per-group timing statistic. The first-order timing loop's half-symbol excursions are 4e-30 per burst in the budget, and the paired runs count strobes half a symbol or more off the channel truth among the slips. A statistic over the pilot correlation at lags −1, 0 and +1, its correction and false rate, and a pilot pattern that separates the lags are still to be designed.
+     - ``make link-track-paired`` (slips against the channel truth). Open until the RTL.
+   * - P5
+     - A correction during the pull-in leaves the frequency error, so the phase climbs again, and corrections fire on 5.1e-2 of K = 1,024 bursts, more often than the quarter-cycle figures say.
+     - medium
+     - Partly answered by the wide stage, whose pull-in peak from three times the acquisition RMS is 0.177 cycle against 0.225 for one narrow bandwidth. The corrections are counted on paired bursts. Stepping the frequency integrator from the drift between group angles is not done.
+     - ``make link-track-paired`` (corrections). Open until the RTL.
+   * - P6
+     - By the budget's own verdict the slip bound of 1e-4 is missed at K = 1,024, and the fix (a data-aided frequency estimate over preamble and lead) is deferred.
+     - medium
+     - Agreed, and still missed. The revised verdict gives 3.1e-4 to 2.2e-3 of K = 1,024 bursts reaching a quarter cycle in the wide stage, and the false corrections of P2. The joint frequency estimate is the next step and is not budgeted here.
+     - ``make link-budget``. Open until the RTL stage's plan.
+   * - P7
+     - The interface specification still describes the old loops (shift registers, narrowing at 136 and 264, the rate integrator, ``trate``), and the status timing field has no source with a first-order timing loop.
+     - low
+     - Not changed, because the interface specifies the RTL as built, and the new loops exist only in the model copy of ``dv/link/track.py``. Step 1 of fol_sync, the record fields of the group sum, verification sum and stage, the slip counter and the timing field are specified with the RTL. Only the symbol-clock offset of ±100 ppm is specified now.
+     - Open until the RTL.
+   * - P8
+     - The first-passage time with a sine S-curve and a barrier of half a cycle is half of the standard formula, not equal to it. The gains rest on 3 and 24 bursts per offset.
+     - low
+     - Docstring and text corrected. The burst counts stay for run time, and the text says that the last digit can move with the seed. No confidence interval was computed.
+     - ``make link-budget``
+   * - P9
+     - At pilot weight 8 one pilot update has a phase margin of 23.5° at K = 1,024 and 11.4° at K = 64, and periods with P = 8 or 16 were not checked.
+     - low
+     - The pilot weight is now 2 in the wide stage and 4 in the narrow one. The budget checks the pole radius over a pilot period for P from 1 to 31 and D from 8 to 128 at a delay of 6 and 7 updates, and it stays at 0.9965 or less.
+     - ``make link-budget``

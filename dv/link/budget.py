@@ -222,8 +222,9 @@ def passage_time(curve, rho, bandwidth, barrier):
 
     curve(x) is the loop's S-curve normalized to unit slope at 0, rho the
     linear loop SNR and bandwidth the one-sided noise bandwidth BL·T. This is
-    the first-passage time of the first-order loop, which gives the standard
-    pi^2 rho I0(rho)^2 / (2 BL T) for a sine S-curve and a barrier of pi.
+    the first-passage time of the first-order loop. For a sine S-curve and a
+    barrier of pi it is half of the standard pi^2 rho I0(rho)^2 / (2 BL T),
+    which is the mean time to a slip of a whole cycle.
     """
     x = np.linspace(0, barrier, 4001)
     potential = np.concatenate([[0.0], np.cumsum((curve(x[1:]) + curve(x[:-1])) / 2 * np.diff(x))]) * rho
@@ -445,6 +446,20 @@ def main():
                  ("start that reaches a quarter less two deviations", f"{limits[1]:.4f} cycle per symbol, "
                   f"{pull_slips[1]:.2e} of bursts")])
 
+        # Check the period radius over the profile range, at one more update of delay too
+        worst = 0.0
+        for p_len in (1, 2, 4, 8, 16, 31):
+            for d_len in (8, 32, 128):
+                pilots = ["edge"] + ["known"] * (p_len - 2) + ["edge"] if p_len >= 2 else ["edge"]
+                for stage_kp, stage_ki, stage_w in ((kp, ki, PILOT_WEIGHT), (float(WIDE_KP), float(WIDE_KI),
+                                                                            WIDE_PILOT_WEIGHT)):
+                    schedule = [(stage_kp * (1 if kd == "data" else stage_w) * gain_c[kd],
+                                 stage_ki * (1 if kd == "data" else stage_w) * gain_c[kd])
+                                for kd in ["data"] * d_len + pilots]
+                    worst = max(worst, period_radius(schedule, LOOP_DELAY), period_radius(schedule, LOOP_DELAY + 1))
+        print(f"  largest period radius over P = 1 to 31 and D = 8 to 128, both stages, delay {LOOP_DELAY} and "
+              f"{LOOP_DELAY + 1}: {worst:.4f}", flush=True)
+
         # Wide stage up to the switch, and the frequency that the switch hands over
         wide_weight = {"known": WIDE_PILOT_WEIGHT, "edge": WIDE_PILOT_WEIGHT, "data": 1}
         wide_kp, wide_ki = float(WIDE_KP), float(WIDE_KI)
@@ -552,6 +567,18 @@ def main():
         leak = SLIP_DECAY
         effective = (1 / (1 - leak)) ** 2 / (1 / (1 - leak ** 2))
         false_group = 2 * q_func(math.sqrt(effective) * snr * math.sin(2 * math.pi * SLIP_THRESHOLD))
+
+        # Convolve the loop's own phase error, held over the memory of the sum
+        def false_rate(phase_rms):
+            offsets = np.linspace(-6, 6, 241) * phase_rms
+            density = np.exp(-0.5 * (offsets / phase_rms) ** 2)
+            rates = [q_func(math.sqrt(effective) * snr * math.sin(2 * math.pi * (SLIP_THRESHOLD - abs(e))))
+                     + q_func(math.sqrt(effective) * snr * math.sin(2 * math.pi * (SLIP_THRESHOLD + abs(e))))
+                     for e in offsets]
+            return float(np.sum(density * rates) / np.sum(density))
+
+        false_narrow, false_wide = false_rate(sigma), false_rate(wide_sigma)
+        false_burst = false_wide * min(SWITCH_GROUP, groups) + false_narrow * max(groups - SWITCH_GROUP, 0)
         quarter_groups = 1
         while math.degrees(math.atan2(1 - leak ** quarter_groups, leak ** quarter_groups)) < 360 * SLIP_THRESHOLD:
             quarter_groups += 1
@@ -559,16 +586,41 @@ def main():
         noise_only = spread * math.sqrt(1 + 10 ** (esn0 / 10))
         threshold = VERIFY_FRACTION * VERIFY_GROUPS * mean
         verify_miss = q_func((VERIFY_GROUPS * mean - threshold) / (math.sqrt(VERIFY_GROUPS) * spread))
+
+        # Count the pull-in of the wide stage: the error at each group end, and the loop noise
+        def group_errors(start):
+            phase_err, freq_err, ends = 0.0, start, []
+            history = [0.0] * LOOP_DELAY
+            for n, kind in enumerate(kinds[:lead_terms + VERIFY_GROUPS * spacing]):
+                scale = 1 if kind == "lead" else wide_weight[kind]
+                term = scale * np.interp(((history[0] + 0.5) % 1) - 0.5, phases,
+                                         carrier_curve["known" if kind == "lead" else kind])
+                history = history[1:] + [phase_err]
+                freq_err -= wide_ki * term
+                phase_err += freq_err - wide_kp * term
+                if n >= lead_terms and (n - lead_terms) % spacing == spacing - 1:
+                    ends.append(phase_err)
+            return ends
+
+        starts = np.linspace(-5, 5, 81) * ACQ_FREQ_RMS
+        weights = np.exp(-0.5 * (starts / ACQ_FREQ_RMS) ** 2)
+        shrink = math.exp(-(2 * math.pi * wide_sigma) ** 2 / 2)
+        misses = [q_func((sum(mean * shrink * math.cos(2 * math.pi * e) for e in group_errors(f)) - threshold)
+                         / (math.sqrt(VERIFY_GROUPS) * spread)) for f in starts]
+        verify_miss_pull = float(np.sum(weights * misses) / np.sum(weights))
         noise_pass = q_func(threshold / (math.sqrt(VERIFY_GROUPS) * noise_only))
         table(f"K = {k}: pilot-group statistic, {len(vectors)} groups", [
             ("group vector mean / spread per part", f"{mean:.1f} / {spread:.1f} y units, ratio {snr:.2f}"),
             (f"single group at {SLIP_THRESHOLD:.4f} cycle or more, measured",
              f"{single:.2e} per group, {single * groups:.2e} per burst"),
-            (f"leaky sum, decay {leak}, false corrections",
+            (f"leaky sum, decay {leak}, false corrections at zero loop error",
              f"{false_group:.2e} per group, {false_group * groups:.2e} per burst"),
+            ("same with the loop's phase error, wide / narrow stage",
+             f"{false_wide:.2e} / {false_narrow:.2e} per group, {false_burst:.2e} per burst"),
             ("groups to correct a quarter-cycle slip", f"{quarter_groups} ({quarter_groups * spacing} symbols)"),
             (f"pilot verification over {VERIFY_GROUPS} groups at {VERIFY_FRACTION} of the mean",
              f"real bursts dropped {verify_miss:.2e}, noise tracks kept {noise_pass:.2e}"),
+            ("real bursts dropped with the pull-in and noise of the wide stage", f"{verify_miss_pull:.2e}"),
             ("symbols before the verification decision", f"{profile.d + VERIFY_GROUPS * spacing}"),
         ])
     return 0

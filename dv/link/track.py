@@ -288,11 +288,19 @@ def run_channel(samples, cfg, loops):
     return result
 
 
-def receive(bst, total, impairments, clock, rng):
+def carrier_phase(impairments, t_rx, step):
+    """Carrier phase in cycles at receiver time t_rx (symbols), with an optional (time, cycles) step."""
+    phase = impairments.phase / (2 * np.pi) + impairments.freq * t_rx + 0.5 * impairments.rate * t_rx ** 2
+    if step is not None:
+        phase = phase + np.where(t_rx >= step[0], step[1], 0.0)
+    return phase
+
+
+def receive(bst, total, impairments, clock, rng, step=None):
     """Received samples with a symbol-clock offset, and the ideally synchronized twin from the same noise."""
     k = np.arange(total)
     t_rx = (k - impairments.delay) / 2
-    carrier = impairments.carrier(t_rx)
+    carrier = np.exp(2j * np.pi * carrier_phase(impairments, t_rx, step))
     clean = burst.waveform(bst, t_rx * (1 + clock)) * carrier
     noise = channel.awgn(np.zeros(total, dtype=complex), impairments.esn0_db, rng)
     samples = clean + noise
@@ -302,13 +310,13 @@ def receive(bst, total, impairments, clock, rng):
     return burst.quantize_iq(samples, common.LEVEL), burst.quantize_iq(twin, common.LEVEL)
 
 
-def truth_errors(probe, impairments, clock, profile):
+def truth_errors(probe, impairments, clock, profile, step=None):
     """Carrier error (cycle, wrapped) and timing error (symbol) of each strobe of a burst."""
     errors = []
     for mode, count, at, nco in probe:
         t_rx = (at - impairments.delay) / 2
         claimed = 37 + count if mode == frontend.MODE_LEAD else 24 + profile.lead_len + count
-        carrier = (impairments.phase / (2 * np.pi) + impairments.freq * t_rx + 0.5 * impairments.rate * t_rx ** 2)
+        carrier = float(carrier_phase(impairments, t_rx, step))
         phase = (nco - carrier + 0.5) % 1 - 0.5
         errors.append((mode, count, phase, t_rx * (1 + clock) - claimed))
     return errors
@@ -351,8 +359,12 @@ def paired_task(task):
         if task.get("rate_edge"):
             impairments.rate = rate_max * (1 if rng.random() < 0.5 else -1)
         clock = task.get("clock", 0.0) * (1 if rng.random() < 0.5 else -1)
+        step = None
+        if task.get("step"):
+            first = burst.PREAMBLE_LEN + profile.lead_len + (SWITCH_GROUP + 1) * (profile.d + profile.p)
+            step = (rng.uniform(first, len(bst.alpha) - 40), task["step"] * (1 if rng.random() < 0.5 else -1))
         total = int(impairments.delay) + 2 * len(bst.alpha) + 32
-        (i_val, q_val), twin = receive(bst, total, impairments, clock, rng)
+        (i_val, q_val), twin = receive(bst, total, impairments, clock, rng, step)
         items = list(zip(i_val.tolist(), q_val.tolist()))
         for name in loops:
             run = run_channel(items, cfg, name)
@@ -363,7 +375,7 @@ def paired_task(task):
             if not good:
                 tally[name]["missed"] += 1
                 continue
-            errors = truth_errors(run.bursts[good[0]].probe, impairments, clock, profile)
+            errors = truth_errors(run.bursts[good[0]].probe, impairments, clock, profile, step)
             slip, _ = slipped(errors, profile)
             tally[name]["slips"] += int(slip)
             jobs[name].append((bst.info, run.bursts[good[0]], twin))
@@ -394,9 +406,9 @@ def main():
     parser.add_argument("--k", type=int, choices=[64, 1024], action="append", help="burst lengths (default both)")
     parser.add_argument("--build", choices=["default", "lean"], action="append", help="builds (default both)")
     parser.add_argument("--loops", default=",".join(LOOPS), help="loop versions, comma-separated")
-    parser.add_argument("--edge", choices=["none", "clock", "freq", "rate"], default="none",
-                        help="put every burst at an edge: 100 ppm clock, 0.02 cycle per symbol, or the "
-                             "largest Doppler-rate clamp")
+    parser.add_argument("--edge", choices=["none", "clock", "freq", "rate", "step"], default="none",
+                        help="put every burst at an edge: 100 ppm clock, 0.02 cycle per symbol, the largest "
+                             "Doppler-rate clamp, or a quarter-cycle carrier step in the narrow stage")
     parser.add_argument("--gains", help="phase, frequency and timing gains and pilot and lead shifts, "
                                         "comma-separated, in record units (default 192,96,16,2,1)")
     parser.add_argument("--switch", type=int, default=SWITCH_GROUP,
@@ -409,7 +421,7 @@ def main():
         PHASE_GAIN, FREQ_GAIN, TIMING_GAIN, PILOT_SHIFT, LEAD_SHIFT = (int(v) for v in args.gains.split(","))
     VERIFY_MIN, SWITCH_GROUP = args.verify_min, args.switch
     edge = {"none": {}, "clock": dict(clock=100e-6), "freq": dict(freq=0.02),
-            "rate": dict(rate_max=2.0 * 2047 / 2 ** 32, rate_edge=True)}[args.edge]
+            "rate": dict(rate_max=2.0 * 2047 / 2 ** 32, rate_edge=True), "step": dict(step=0.25)}[args.edge]
     print(f"track-paired: {args.bursts} bursts a point, loops {', '.join(loops)}, edge {args.edge}, gains "
           f"{PHASE_GAIN},{FREQ_GAIN},{TIMING_GAIN},{PILOT_SHIFT},{LEAD_SHIFT}, wide stage to group {SWITCH_GROUP}, "
           f"pilot verification {VERIFY_MIN}, "

@@ -259,7 +259,11 @@ acquisition known issue below.
   lean build, still far above the target, and its review found a pilot
   weight next to the stability limit and an unstable timing integrator, so
   it was not taken either (architecture document, section Loops and
-  slips).
+  slips). The pilot-anchored loops of the tracking loop budget, which exist
+  only in a copy of the front-end model (`dv/link/track.py`), slip on
+  8.6e-3 and 4.2e-3 of 240 paired K = 1,024 bursts against 2.2e-2 and
+  1.3e-2 for the present loops (`make link-track-paired`), still far above
+  the target. Their RTL is not written.
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
