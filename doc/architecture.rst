@@ -810,7 +810,7 @@ The loops of this budget exist only in a copy of the front end in
 model, replaces the loop update of fol_sync and adds the group statistic,
 the slip correction and pilot verification after fol_mf. The bit-exact model
 in ``dv/model`` keeps the present loops, because it must match the RTL, and
-the copy's present-loop path reproduced its spill exactly on the bursts
+the copy's present-loop path reproduced its spill exactly on the 6 bursts
 checked. ``make link-track-paired`` passes the same bursts and noise through
 the present loops and the new ones, in floating point (NCO phase advanced
 without truncation, group tests with the angle) and in fixed point (the
@@ -842,37 +842,37 @@ missed.
      - Pilot drops
      - Bursts
    * - K = 1,024, default, present
-     - 5 of 232
-     - 5
-     - 8
-     - 3
-     -
-     -
-     - 240
-   * - Same, new, fixed point
-     - 2 of 232
-     - 3
-     - 8
-     - 0
-     - 11
-     - 3
-     - 240
-   * - K = 1,024, lean, present
-     - 3 of 231
-     - 4
+     - 8 of 470
      - 9
-     - 6
-     -
-     -
-     - 240
-   * - Same, new, fixed point
-     - 1 of 236
-     - 2
+     - 10
      - 4
-     - 0
+     -
+     -
+     - 480
+   * - Same, new, fixed point
+     - 3 of 467
      - 6
+     - 13
+     - 0
+     - 39
+     - 9
+     - 480
+   * - K = 1,024, lean, present
+     - 6 of 461
+     - 7
+     - 19
+     - 9
+     -
+     -
+     - 480
+   * - Same, new, fixed point
+     - 3 of 469
+     - 7
+     - 11
+     - 0
+     - 13
      - 1
-     - 240
+     - 480
    * - K = 64, default, present
      - 0 of 396
      - 7
@@ -906,8 +906,10 @@ missed.
      - 1
      - 400
 
-The K = 1,024 points ran at 4.50 dB (default) and 4.46 dB (lean), and the
-K = 64 points at 7.80 and 7.81 dB, ideal synchronization plus 0.5 dB. The
+The K = 1,024 points ran at 4.50 dB (default) and 4.46 dB (lean) in two
+runs of 240 bursts (``TRACK_ARGS="--k 1024 --loops present,fixed --seed 1"``
+and ``--seed 2``), and the K = 64 points at 7.80 and 7.81 dB, ideal
+synchronization plus 0.5 dB. The
 floating-point version ran on all 800 K = 64 bursts with counts equal to the
 fixed-point version, and at K = 1,024 on the 48 bursts of the table below.
 A pilot drop counts every track that pilot verification ended, noise
@@ -986,32 +988,38 @@ before the loop has pulled the error under a quarter cycle.
 
 What the model shows, on these counts:
 
-* Slips against the channel truth fall at K = 1,024 from 5 to 2 (default)
-  and from 3 to 1 (lean) of about 232 detected bursts, and
-  synchronization failures from 5 to 3 and from 4 to 2. The slip share of
-  the new loops, 8.6e-3 and 4.2e-3, still misses the bound of 1e-4 by far,
-  as the budget's verdict expects. At K = 64 the two versions are level
-  within the counts (3 against 0 and 0 against 1 slips, 8 against 7 and 5
-  against 7 synchronization failures).
-* No job started off the first data symbol with the new loops, against 3
-  and 6 with the present ones. Those jobs are what makes the lean build
-  miss more bursts with the present loops (9 against 8 here, 4.05 % against
-  2.45 % in ``make link-sync``). All 6 of the lean build began on the first
-  data symbol (the first 40 symbols agree at no shift) and slipped later, by
-  a symbol of the strobe in 4 and by half a cycle of the carrier in 2. The
-  alignment test of the link scripts scores the whole burst, so it counts
-  such a burst as missed instead of slipped. The fix is the loops, which
-  left none of these jobs in either build (the lean build missed 4 of 240),
-  and the alignment test should score only the start of the burst, which
-  is not changed here. Acquisition and lead verification alone missed 20
-  and 18 of the same 1,000 bursts in the default and the lean build (a side
-  check on the model at 4.48 dB, not a make target).
+* Slips against the channel truth fall at K = 1,024 from 8 to 3 (default)
+  and from 6 to 3 (lean) of about 465 detected bursts, and synchronization
+  failures from 9 to 6 and stay at 7. The slip share of the new loops,
+  6.4e-3 in both builds, still misses the bound of 1e-4 by far, as the
+  budget's verdict expects. At K = 64 the two versions are level within
+  the counts (3 against 0 and 0 against 1 slips, 8 against 7 and 5 against
+  7 synchronization failures).
+* No job started off the first data symbol with the new loops, against 4
+  and 9 with the present ones. Those jobs are what makes the lean build
+  miss more bursts with the present loops (19 against 10 on the same 480
+  bursts, 4.05 % against 2.45 % in ``make link-sync``). All 6 of the first
+  run's lean build began on the first data symbol (the first 40 symbols
+  agree at no shift) and slipped later, by a symbol of the strobe in 4 and
+  by half a cycle of the carrier in 2. The alignment test of the link
+  scripts scores the whole burst, so it counts such a burst as missed
+  instead of slipped. The fix is the loops, which left none of these jobs
+  in either build (the lean build missed 11 of 480), and the alignment test
+  should score only the start of the burst, which is not changed here.
+  Acquisition and lead verification alone missed 20 and 18 of another 1,000
+  bursts in the default and the lean build (a side check on the model at
+  4.48 dB, not a make target).
 * The slip correction recovers a quarter-cycle carrier step: 3
   synchronization failures in 48 against 13 with the present loops.
 * Pilot verification removed every noise job that the present loops
-  stored, but at K = 64 and at the frequency edge it also dropped real
-  bursts (missed 6 against 4, and 3 drops in 48 at the edge), more than the
-  budget's 6.1e-5 and 2.9e-4.
+  stored, but it also dropped real bursts: the default build missed 13
+  against 10 at K = 1,024 and 6 against 4 at K = 64, and 3 of 48 bursts at
+  the frequency edge were dropped. That is far more than the budget's
+  2.9e-4 and 6.1e-5, so review row P1 stays open.
+* The correction fired in 39 of 467 detected K = 1,024 bursts of the
+  default build and 13 of 469 of the lean build, far more often than the
+  budget's false corrections and quarter-cycle pull-in figures, mostly in
+  the pull-in (review row P5).
 * The symbol-clock edges of ±100 ppm cost nothing measurable. At the
   Doppler-rate limit the steady lag was 0.02 to 0.03 cycle as budgeted, but
   the 4 slips in 46 bursts and 11 corrections were not explained in this

@@ -804,8 +804,8 @@ listed in the README's known issues.
    * - P1
      - Pilot verification at half the expected sum drops 2.5 % of real K = 1,024 bursts and 1.0 % of K = 64 bursts once the pull-in from the handover frequency error is counted. The budget took 5.1e-4 and 7.7e-5 from ideal synchronization.
      - high
-     - The threshold is now a quarter of the expected sum, the wide stage pulls in over groups 1 to 4, and the budget takes the miss rate from the wide stage's pull-in over a Gaussian handover error and from its phase noise: 2.9e-4 at K = 1,024 and 6.1e-5 at K = 64. The noise tracks kept rise to 14 % and 11 %. The detection budget has not been redone with them.
-     - ``make link-budget``, and the drops and missed bursts of ``make link-track-paired`` (architecture document, model results)
+     - The threshold is now a quarter of the expected sum, the wide stage pulls in over groups 1 to 4, and the budget takes the miss rate from the wide stage's pull-in over a Gaussian handover error and from its phase noise: 2.9e-4 at K = 1,024 and 6.1e-5 at K = 64. The noise tracks kept rise to 14 % and 11 %. The model still drops more real bursts than that (default build missed 13 against 10 of 480 K = 1,024 bursts, 6 against 4 of 400 at K = 64), so the rule needs a later decision or the better handover frequency of P6. The detection budget has not been redone.
+     - ``make link-budget`` and ``make link-track-paired`` (architecture document, model results). Open until the RTL.
    * - P2
      - The false-correction rate leaves out the loop's own phase error. With it the reviewer's simulation gives 8.5e-5 per K = 1,024 burst, not 9.6e-6.
      - medium
@@ -824,7 +824,7 @@ listed in the README's known issues.
    * - P5
      - A correction during the pull-in leaves the frequency error, so the phase climbs again, and corrections fire on 5.1e-2 of K = 1,024 bursts, more often than the quarter-cycle figures say.
      - medium
-     - Partly answered by the wide stage, whose pull-in peak from three times the acquisition RMS is 0.177 cycle against 0.225 for one narrow bandwidth. The corrections are counted on paired bursts. Stepping the frequency integrator from the drift between group angles is not done.
+     - Partly answered by the wide stage, whose pull-in peak from three times the acquisition RMS is 0.177 cycle against 0.225 for one narrow bandwidth. The corrections are counted on paired bursts: 39 of 467 detected K = 1,024 bursts in the default build and 13 of 469 in the lean build, mostly in the pull-in. Stepping the frequency integrator from the drift between group angles is not done.
      - ``make link-track-paired`` (corrections). Open until the RTL.
    * - P6
      - By the budget's own verdict the slip bound of 1e-4 is missed at K = 1,024, and the fix (a data-aided frequency estimate over preamble and lead) is deferred.

@@ -125,7 +125,7 @@ These targets run outside CI:
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
 | `make link-budget` | the carrier and timing loop budget of the architecture document (section Tracking loop budget), from the error detectors of the bit-exact matched filter | 2 minutes on one core |
-| `make link-track-paired` | slips against the channel truth, synchronization failures, missed bursts, slip corrections and pilot-verification drops of the pilot-anchored loops (on a copy of the model's front end, in floating and fixed point) against the present loops on the same bursts, K = 1,024 and 64, both builds, and at the range edges (`TRACK_ARGS`) | about 25 minutes for 240 K = 1,024 bursts a build and 15 for 400 K = 64 bursts a build on 3 workers of a busy machine |
+| `make link-track-paired` | slips against the channel truth, synchronization failures, missed bursts, slip corrections and pilot-verification drops of the pilot-anchored loops (on a copy of the model's front end, in floating and fixed point) against the present loops on the same bursts, K = 1,024 and 64, both builds, and at the range edges (`TRACK_ARGS`) | 13 minutes for 240 K = 1,024 bursts a build with two loop versions on 2 workers, and 3 minutes for 400 K = 64 bursts a build with three on 3 workers, of a busy machine |
 | `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers |
 | `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
 | `make link-level` | received, missed and failed K = 64 bursts per input amplitude from 24 to 1,024 LSB at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, with the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0. Only the nominal level of 512 LSB is judged, because the specification gives no range | 12 minutes on 2 workers of a busy machine |
@@ -261,9 +261,9 @@ acquisition known issue below.
   it was not taken either (architecture document, section Loops and
   slips). The pilot-anchored loops of the tracking loop budget, which exist
   only in a copy of the front-end model (`dv/link/track.py`), slip on
-  8.6e-3 and 4.2e-3 of 240 paired K = 1,024 bursts against 2.2e-2 and
-  1.3e-2 for the present loops (`make link-track-paired`), still far above
-  the target. Their RTL is not written.
+  6.4e-3 of about 470 paired K = 1,024 bursts in both builds, against
+  1.7e-2 and 1.3e-2 for the present loops (`make link-track-paired`),
+  still far above the target. Their RTL is not written.
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
