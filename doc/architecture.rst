@@ -458,9 +458,10 @@ The structure is as follows:
 * Every pilot group gives the group vector V = (Σ d·y, Σ d·(Q − R1·(d⁺ − d⁻)))
   over its P pilots, with the neighbour decisions d⁺ and d⁻ taken from the
   pattern or, at a data neighbour, from the sign of y. V enters a leaky sum
-  S = S/2 + V. When the angle of S is 3/16 cycle or more away from 0, the
-  NCO phase is stepped by the nearest multiple of a quarter cycle, S is
-  turned by the same step, and the correction is counted.
+  S = S/2 + V. In the narrow stage, from group 5 on, when the angle of S is
+  3/16 cycle or more away from 0, the NCO phase is stepped by the nearest
+  multiple of a quarter cycle, S is turned by the same step, and the
+  correction is counted.
 * The real parts of V over the first four groups verify the burst a second
   time. A track whose sum stays below a quarter of its expected value is
   dropped.
@@ -737,7 +738,11 @@ the loop does not pull back: a lock at half a cycle, and an error that the
 pull-in holds near a quarter cycle, which moves the angle of the sum to 45°
 at the first group and to 72° at the second, where it fires. The false
 corrections are given at zero loop error and with the residual phase error
-of each stage held over the memory of the sum.
+of each stage held over the memory of the sum. The correction runs in the
+narrow stage only. In the wide stage the residual phase error of 12° makes
+it fire on noise more than four times as often as the whole narrow stage, and on
+the model it fired mostly during the pull-in, where it left the frequency
+error in place and cost more slips than it saved (model results below).
 
 .. list-table::
    :header-rows: 1
@@ -755,7 +760,10 @@ of each stage held over the memory of the sum.
    * - Same with the loop's phase error, wide / narrow stage
      - 2.7e-5 / 3.9e-7
      - 5.7e-7 / 9.7e-10
-   * - False corrections per burst
+   * - False corrections per burst, narrow stage only
+     - 2.4e-5
+     - 1e-9
+   * - Same if the correction also ran in the wide stage
      - 1.3e-4
      - 2.3e-6
    * - Groups from a quarter-cycle slip to its correction
@@ -784,18 +792,14 @@ above has not yet been redone with it.
 Verdict
 ^^^^^^^
 
-At K = 64 the noise meets the slip bound of 1e-4 per detected burst
-(2.3e-6 false corrections). At K = 1,024 it does not: the false
-corrections in the four groups of the wide stage, with its residual phase
-error of 12°, come to 1.3e-4 per burst, while the narrow stage adds
-nothing measurable. Gating the correction on two groups in a row, or
-raising its threshold in the wide stage, are the candidate fixes, and
-neither is budgeted yet. The loops cost about 0.05 dB in the narrow stage and 0.2 dB in the wide one,
+The noise meets the slip bound of 1e-4 per detected burst at both points.
+At K = 1,024 the false corrections of the narrow stage (2.4e-5) dominate,
+ahead of the excursions of the wide stage (9.5e-7). The loops cost about 0.05 dB in the narrow stage and 0.2 dB in the wide one,
 which covers 7 % of a K = 1,024 burst and most of a K = 64 burst. The
 pull-in does not meet the bound: 3.1e-4 to 2.2e-3 of the K = 1,024 bursts
 and 1.2e-4 to 8.4e-4 at K = 64 reach a quarter cycle in the wide stage.
-Each of these is corrected within two groups, so it costs up to 72 symbols
-rather than the burst, but it counts as a slip. The bound needs a handover
+The pilot terms pull most of these back, and the correction takes the rest
+from group 5 on, but each counts as a slip. The bound needs a handover
 error of about 0.0017 cycle per symbol RMS. The preamble alone is near its
 Cramér-Rao bound at 0.002, while the bound over the preamble and the lead
 together, which share one phase reference, is about 0.0009. A data-aided
@@ -850,6 +854,14 @@ missed.
      -
      - 480
    * - Same, new, fixed point
+     - 0 of 471
+     - 5
+     - 9
+     - 0
+     - 0
+     - 5
+     - 480
+   * - Same, new, correction from group 1
      - 3 of 467
      - 6
      - 13
@@ -866,6 +878,14 @@ missed.
      -
      - 480
    * - Same, new, fixed point
+     - 1 of 470
+     - 6
+     - 10
+     - 0
+     - 1
+     - 0
+     - 480
+   * - Same, new, correction from group 1
      - 3 of 469
      - 7
      - 11
@@ -882,6 +902,14 @@ missed.
      -
      - 400
    * - Same, new, floating and fixed point
+     - 1 of 395
+     - 6
+     - 5
+     - 0
+     - 0
+     - 1
+     - 400
+   * - Same, new, correction from group 1
      - 3 of 394
      - 8
      - 6
@@ -898,6 +926,14 @@ missed.
      -
      - 400
    * - Same, new, floating and fixed point
+     - 0 of 397
+     - 6
+     - 3
+     - 0
+     - 0
+     - 0
+     - 400
+   * - Same, new, correction from group 1
      - 0 of 396
      - 5
      - 4
@@ -909,7 +945,11 @@ missed.
 The K = 1,024 points ran at 4.50 dB (default) and 4.46 dB (lean) in two
 runs of 240 bursts (``TRACK_ARGS="--k 1024 --loops present,fixed --seed 1"``
 and ``--seed 2``), and the K = 64 points at 7.80 and 7.81 dB, ideal
-synchronization plus 0.5 dB. The
+synchronization plus 0.5 dB. The rows with the correction from group 1 ran
+with ``--correct-from 1``, the design before the correction moved to the
+narrow stage, on the same bursts. The new loops without that option ran
+with ``--loops fixed`` (K = 1,024) and ``--loops float`` and ``fixed``
+(K = 64) on the same bursts as the present loops. The
 floating-point version ran on all 800 K = 64 bursts with counts equal to the
 fixed-point version, and at K = 1,024 on the 48 bursts of the table below.
 A pilot drop counts every track that pilot verification ended, noise
@@ -933,21 +973,21 @@ before the loop has pulled the error under a quarter cycle.
      - Pilot drops
    * - K = 1,024, symbol clock ±100 ppm
      - 0 of 46
-     - 1
+     - 0
      - 2 of 48
-     - 2
+     - 0
      - 0
    * - K = 1,024, carrier ±0.02 cycle per symbol
-     - 0 of 45
+     - 0 of 46
      - 1
-     - 3 of 48
-     - 4
-     - 3
-   * - K = 1,024, Doppler rate ±9.5e-7 cycle per symbol²
-     - 4 of 46
-     - 2
      - 2 of 48
-     - 11
+     - 0
+     - 2
+   * - K = 1,024, Doppler rate ±9.5e-7 cycle per symbol²
+     - 2 of 46
+     - 0
+     - 2 of 48
+     - 0
      - 0
    * - K = 1,024, quarter-cycle step, present loops
      - 27 of 48
@@ -957,44 +997,44 @@ before the loop has pulled the error under a quarter cycle.
      -
    * - Same, new loops
      - 22 of 48
-     - 3
+     - 2
      - 0 of 48
-     - 18
+     - 17
      - 0
    * - K = 1,024, no edge, floating point / fixed point
      - 0 / 0 of 46
-     - 1 / 2
+     - 0 / 1
      - 2 / 2 of 48
-     - 2 / 2
+     - 0 / 0
      - 0 / 0
    * - K = 64, symbol clock ±100 ppm
-     - 0 of 95
+     - 0 of 96
      - 1
-     - 1 of 96
-     - 3
-     - 1
-   * - K = 64, carrier ±0.02 cycle per symbol
-     - 0 of 94
+     - 0 of 96
      - 0
-     - 2 of 96
-     - 2
-     - 1
-   * - K = 64, Doppler rate ±9.5e-7 cycle per symbol²
-     - 1 of 95
-     - 1
+     - 0
+   * - K = 64, carrier ±0.02 cycle per symbol
+     - 0 of 95
+     - 0
      - 1 of 96
-     - 3
+     - 0
+     - 0
+   * - K = 64, Doppler rate ±9.5e-7 cycle per symbol²
+     - 1 of 96
      - 1
+     - 0 of 96
+     - 0
+     - 0
 
 What the model shows, on these counts:
 
-* Slips against the channel truth fall at K = 1,024 from 8 to 3 (default)
-  and from 6 to 3 (lean) of about 465 detected bursts, and synchronization
-  failures from 9 to 6 and stay at 7. The slip share of the new loops,
-  6.4e-3 in both builds, still misses the bound of 1e-4 by far, as the
-  budget's verdict expects. At K = 64 the two versions are level within
-  the counts (3 against 0 and 0 against 1 slips, 8 against 7 and 5 against
-  7 synchronization failures).
+* Slips against the channel truth fall at K = 1,024 from 8 to 0 (default)
+  and from 6 to 1 (lean) of about 470 detected bursts, and synchronization
+  failures from 9 to 5 and from 7 to 6. These counts cannot show the bound
+  of 1e-4 (0 slips in 471 bursts leaves 6.4e-3 at 95 % confidence), and
+  the budget expects the pull-in to miss it. At K = 64 the two versions are
+  level within the counts (1 against 0 and 0 against 1 slips, 6 against 7
+  synchronization failures in both builds).
 * No job started off the first data symbol with the new loops, against 4
   and 9 with the present ones. Those jobs are what makes the lean build
   miss more bursts with the present loops (19 against 10 on the same 480
@@ -1009,21 +1049,23 @@ What the model shows, on these counts:
   Acquisition and lead verification alone missed 20 and 18 of another 1,000
   bursts in the default and the lean build (a side check on the model at
   4.48 dB, not a make target).
-* The slip correction recovers a quarter-cycle carrier step: 3
+* The loops recover a quarter-cycle carrier step in the narrow stage: 2
   synchronization failures in 48 against 13 with the present loops.
 * Pilot verification removed every noise job that the present loops
-  stored, but it also dropped real bursts: the default build missed 13
-  against 10 at K = 1,024 and 6 against 4 at K = 64, and 3 of 48 bursts at
-  the frequency edge were dropped. That is far more than the budget's
-  2.9e-4 and 6.1e-5, so review row P1 stays open.
-* The correction fired in 39 of 467 detected K = 1,024 bursts of the
-  default build and 13 of 469 of the lean build, far more often than the
-  budget's false corrections and quarter-cycle pull-in figures, mostly in
-  the pull-in (review row P5).
-* The symbol-clock edges of ±100 ppm cost nothing measurable. At the
-  Doppler-rate limit the steady lag was 0.02 to 0.03 cycle as budgeted, but
-  the 4 slips in 46 bursts and 11 corrections were not explained in this
-  work (one slip examined happened in the pull-in).
+  stored, and the missed bursts did not rise at K = 1,024 (9 against 10 and
+  10 against 19). It still drops some real bursts: 5 against 4 missed at
+  K = 64 in the default build and 2 drops in 48 bursts at the frequency
+  edge, more than the budget's 2.9e-4 and 6.1e-5 (review row P1).
+* With the correction allowed from group 1 it fired in 39 of 467 detected
+  K = 1,024 bursts of the default build, mostly in the pull-in, and the
+  slips rose from 0 to 3 and the missed bursts from 9 to 13. Confined to
+  the narrow stage it fired once in about 940 bursts and recovered the
+  quarter-cycle steps below.
+* The symbol-clock edges of ±100 ppm and the carrier edges of ±0.02 cycle
+  per symbol cost nothing measurable. At the Doppler-rate limit the steady
+  lag was 0.02 to 0.03 cycle as budgeted, and 2 of 46 K = 1,024 bursts and
+  1 of 96 K = 64 bursts slipped (one examined slip happened in the pull-in,
+  before the rate mattered).
 
 The RTL stage needs the following, with cell counts estimated, not
 synthesized:
@@ -1051,8 +1093,8 @@ synthesized:
 
 The four front-end units would grow by about 1,150 cells, inside the
 allowance of 118,000 (110,135 today). Before the RTL the model still needs
-a timing-slip statistic (review row P4), a correction that does not fire on
-the noise of the wide stage (P2), and the joint frequency estimate over
+a timing-slip statistic (review row P4), a pilot verification that does not
+drop real bursts in the pull-in (P1), and the joint frequency estimate over
 preamble and lead (P6).
 
 Area

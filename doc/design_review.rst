@@ -804,17 +804,17 @@ listed in the README's known issues.
    * - P1
      - Pilot verification at half the expected sum drops 2.5 % of real K = 1,024 bursts and 1.0 % of K = 64 bursts once the pull-in from the handover frequency error is counted. The budget took 5.1e-4 and 7.7e-5 from ideal synchronization.
      - high
-     - The threshold is now a quarter of the expected sum, the wide stage pulls in over groups 1 to 4, and the budget takes the miss rate from the wide stage's pull-in over a Gaussian handover error and from its phase noise: 2.9e-4 at K = 1,024 and 6.1e-5 at K = 64. The noise tracks kept rise to 14 % and 11 %. The model still drops more real bursts than that (default build missed 13 against 10 of 480 K = 1,024 bursts, 6 against 4 of 400 at K = 64), so the rule needs a later decision or the better handover frequency of P6. The detection budget has not been redone.
+     - The threshold is now a quarter of the expected sum, the wide stage pulls in over groups 1 to 4, and the budget takes the miss rate from the wide stage's pull-in over a Gaussian handover error and from its phase noise: 2.9e-4 at K = 1,024 and 6.1e-5 at K = 64. The noise tracks kept rise to 14 % and 11 %. On the model the missed bursts did not rise at K = 1,024 (9 against 10 and 10 against 19 of 480), but real bursts are still dropped at K = 64 (5 against 4 of 400 in the default build) and at the frequency edge (2 drops in 48), more than the budget says, so the rule needs a later decision or the better handover frequency of P6. The detection budget has not been redone.
      - ``make link-budget`` and ``make link-track-paired`` (architecture document, model results). Open until the RTL.
    * - P2
      - The false-correction rate leaves out the loop's own phase error. With it the reviewer's simulation gives 8.5e-5 per K = 1,024 burst, not 9.6e-6.
      - medium
-     - The budget now convolves the residual phase error of each stage, held over the memory of the sum. At K = 1,024 this gives 1.3e-4 per burst, nearly all from the wide stage, which misses the slip bound. The verdict says so. Gating the correction on two groups in a row is not budgeted yet.
-     - ``make link-budget``. The fix is open until the RTL.
+     - The budget now convolves the residual phase error of each stage, held over the memory of the sum. In the wide stage that gave 2.7e-5 per group, so the correction now runs in the narrow stage only, from group 5, where it comes to 2.4e-5 per K = 1,024 burst (1.3e-4 if it also ran in the wide stage). On the model, with the correction from group 1, it fired in 39 of 467 detected K = 1,024 bursts and 3 slipped; from group 5 it fired once in about 940 bursts and 0 of 471 slipped in the default build.
+     - ``make link-budget`` and ``make link-track-paired`` (``--correct-from 1`` for the earlier rule)
    * - P3
      - A real quarter-cycle carrier step is not corrected: the weighted pilot terms pull the loop back within about one group, and the sum reaches 3/16 cycle in only 7 % to 21 % of noisy runs, sometimes after the error has gone, which over-corrects.
      - medium
-     - No change to the rule. Pulling a step back is what the pilot weight is for, and a single group cannot decide a quarter cycle on noise (5.1e-3 of groups at 3/16 cycle). The text no longer claims that a step is held until the correction. Over-corrections are what the false-correction figure of P2 counts. The cost of a step is measured on paired bursts, and step cases with an expected count become tests with the RTL.
+     - No change to the rule. Pulling a step back is what the pilot weight is for, and a single group cannot decide a quarter cycle on noise (5.1e-3 of groups at 3/16 cycle). The text no longer claims that a step is held until the correction. Over-corrections are what the false-correction figure of P2 counts. The cost of a step is measured on paired bursts: 2 synchronization failures in 48 K = 1,024 bursts with a step in the narrow stage, against 13 for the present loops. Step cases with an expected count become tests with the RTL.
      - ``make link-track-paired TRACK_ARGS="--edge step --k 1024"``. Step tests open until the RTL.
    * - P4
      - Nothing detects a timing slip. A strobe one symbol off gives group angles of about 20° and passes the slip check and pilot verification, and the timing S-curve is back at 0 at one symbol.
@@ -824,8 +824,8 @@ listed in the README's known issues.
    * - P5
      - A correction during the pull-in leaves the frequency error, so the phase climbs again, and corrections fire on 5.1e-2 of K = 1,024 bursts, more often than the quarter-cycle figures say.
      - medium
-     - Partly answered by the wide stage, whose pull-in peak from three times the acquisition RMS is 0.177 cycle against 0.225 for one narrow bandwidth. The corrections are counted on paired bursts: 39 of 467 detected K = 1,024 bursts in the default build and 13 of 469 in the lean build, mostly in the pull-in. Stepping the frequency integrator from the drift between group angles is not done.
-     - ``make link-track-paired`` (corrections). Open until the RTL.
+     - The correction no longer runs in the pull-in: the wide stage pulls in (peak 0.177 cycle from three times the acquisition RMS, against 0.225 for one narrow bandwidth), and the correction starts in the narrow stage (P2). With the correction from group 1 the model counted 39 corrections in 467 detected K = 1,024 bursts of the default build and 13 in 469 of the lean build, mostly in the pull-in. Stepping the frequency integrator from the drift between group angles is not done.
+     - ``make link-track-paired`` (corrections, and ``--correct-from 1``)
    * - P6
      - By the budget's own verdict the slip bound of 1e-4 is missed at K = 1,024, and the fix (a data-aided frequency estimate over preamble and lead) is deferred.
      - medium

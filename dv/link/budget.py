@@ -33,8 +33,9 @@ SWITCH_GROUP = 4
 # sample it corrects, in symbol updates
 LOOP_DELAY = 6
 
-# Slip correction: a leaky sum of the pilot-group vectors with decay 1/2,
-# which fires at 3/16 cycle and steps the phase by the nearest quarter cycle
+# Slip correction in the narrow stage: a leaky sum of the pilot-group vectors
+# with decay 1/2, which fires at 3/16 cycle and steps the phase by the
+# nearest quarter cycle
 SLIP_DECAY = 0.5
 SLIP_THRESHOLD = 3 / 16
 
@@ -578,7 +579,8 @@ def main():
             return float(np.sum(density * rates) / np.sum(density))
 
         false_narrow, false_wide = false_rate(sigma), false_rate(wide_sigma)
-        false_burst = false_wide * min(SWITCH_GROUP, groups) + false_narrow * max(groups - SWITCH_GROUP, 0)
+        false_burst = false_narrow * max(groups - SWITCH_GROUP, 0)
+        false_if_wide = false_wide * min(SWITCH_GROUP, groups)
         quarter_groups = 1
         while math.degrees(math.atan2(1 - leak ** quarter_groups, leak ** quarter_groups)) < 360 * SLIP_THRESHOLD:
             quarter_groups += 1
@@ -616,7 +618,9 @@ def main():
             (f"leaky sum, decay {leak}, false corrections at zero loop error",
              f"{false_group:.2e} per group, {false_group * groups:.2e} per burst"),
             ("same with the loop's phase error, wide / narrow stage",
-             f"{false_wide:.2e} / {false_narrow:.2e} per group, {false_burst:.2e} per burst"),
+             f"{false_wide:.2e} / {false_narrow:.2e} per group"),
+            ("false corrections per burst, narrow stage only / wide stage too",
+             f"{false_burst:.2e} / {false_burst + false_if_wide:.2e}"),
             ("groups to correct a quarter-cycle slip", f"{quarter_groups} ({quarter_groups * spacing} symbols)"),
             (f"pilot verification over {VERIFY_GROUPS} groups at {VERIFY_FRACTION} of the mean",
              f"real bursts dropped {verify_miss:.2e}, noise tracks kept {noise_pass:.2e}"),

@@ -26,10 +26,12 @@ LEAD_SHIFT = 1
 WIDE = (1024, 2048, 1, 0)
 SWITCH_GROUP = 4
 
-# Slip correction: leaky group sum with decay 1/2, threshold 3/16 cycle
-# (tan 67.5° is about 77/32), step of a quarter cycle in 2^-24 cycle
+# Slip correction in the narrow stage: leaky group sum with decay 1/2,
+# threshold 3/16 cycle (tan 67.5° is about 77/32), step of a quarter cycle
+# in 2^-24 cycle
 SLIP_TAN = (77, 32)
 QUARTER = 1 << 22
+CORRECT_FROM = SWITCH_GROUP + 1
 
 # Pilot verification after four groups, at a quarter of the expected real sum
 VERIFY_GROUPS = 4
@@ -211,7 +213,7 @@ def anchor(tok, cfg, loops, chan, spill):
                 chan.slip_sum = [(chan.slip_sum[0] >> 1) + gre, (chan.slip_sum[1] >> 1) + gim]
             chan.verify_sum += gre
             chan.group = [0, 0]
-            steps = slip_test(chan, loops)
+            steps = slip_test(chan, loops) if chan.groups >= CORRECT_FROM else 0
             rec = tok.rec
             view = frontend.rec_view(rec)
             st = frontend.SYNC_SLICE.unpack(frontend.sync_slice(view))
@@ -397,7 +399,7 @@ def paired_task(task):
 
 
 def main():
-    global PHASE_GAIN, FREQ_GAIN, TIMING_GAIN, PILOT_SHIFT, LEAD_SHIFT, VERIFY_MIN, SWITCH_GROUP
+    global PHASE_GAIN, FREQ_GAIN, TIMING_GAIN, PILOT_SHIFT, LEAD_SHIFT, VERIFY_MIN, SWITCH_GROUP, CORRECT_FROM
     parser = argparse.ArgumentParser(description="Pilot-anchored loops against the present loops on paired bursts")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
     parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
@@ -413,17 +415,20 @@ def main():
                                         "comma-separated, in record units (default 192,96,16,2,1)")
     parser.add_argument("--switch", type=int, default=SWITCH_GROUP,
                         help="pilot group that ends the wide stage (0: one bandwidth)")
+    parser.add_argument("--correct-from", type=int, default=CORRECT_FROM,
+                        help="first pilot group at which the slip correction may fire")
     parser.add_argument("--verify-min", type=int, default=VERIFY_MIN, help="pilot verification threshold")
     parser.add_argument("--tau", type=int, help="lead verification weight tau (default: the profile's)")
     args = parser.parse_args()
     loops = args.loops.split(",")
     if args.gains:
         PHASE_GAIN, FREQ_GAIN, TIMING_GAIN, PILOT_SHIFT, LEAD_SHIFT = (int(v) for v in args.gains.split(","))
-    VERIFY_MIN, SWITCH_GROUP = args.verify_min, args.switch
+    VERIFY_MIN, SWITCH_GROUP, CORRECT_FROM = args.verify_min, args.switch, args.correct_from
     edge = {"none": {}, "clock": dict(clock=100e-6), "freq": dict(freq=0.02),
             "rate": dict(rate_max=2.0 * 2047 / 2 ** 32, rate_edge=True), "step": dict(step=0.25)}[args.edge]
     print(f"track-paired: {args.bursts} bursts a point, loops {', '.join(loops)}, edge {args.edge}, gains "
           f"{PHASE_GAIN},{FREQ_GAIN},{TIMING_GAIN},{PILOT_SHIFT},{LEAD_SHIFT}, wide stage to group {SWITCH_GROUP}, "
+          f"corrections from group {CORRECT_FROM}, "
           f"pilot verification {VERIFY_MIN}, "
           f"jobs {args.jobs}", flush=True)
     started = time.time()

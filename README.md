@@ -260,10 +260,12 @@ acquisition known issue below.
   weight next to the stability limit and an unstable timing integrator, so
   it was not taken either (architecture document, section Loops and
   slips). The pilot-anchored loops of the tracking loop budget, which exist
-  only in a copy of the front-end model (`dv/link/track.py`), slip on
-  6.4e-3 of about 470 paired K = 1,024 bursts in both builds, against
-  1.7e-2 and 1.3e-2 for the present loops (`make link-track-paired`),
-  still far above the target. Their RTL is not written.
+  only in a copy of the front-end model (`dv/link/track.py`), slipped on 0
+  of 471 and 1 of 470 paired K = 1,024 bursts (default and lean build),
+  against 8 of 470 and 6 of 461 for the present loops
+  (`make link-track-paired`). Those counts cannot show the target, and the
+  budget expects the pull-in from the acquisition's frequency error to miss
+  it. Their RTL is not written.
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
