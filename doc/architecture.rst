@@ -955,8 +955,10 @@ fixed-point version, and at K = 1,024 on the 48 bursts of the table below.
 A pilot drop counts every track that pilot verification ended, noise
 commits included.
 
-The edges ran with the new loops in fixed point, default build, at the
-operating points, with every burst at the edge and its sign drawn at random.
+The edges ran with the new loops in fixed point, default build unless
+stated, at the operating points, with every burst at the edge and its sign
+drawn at random (``TRACK_ARGS="--edge clock"``, ``freq``, ``rate`` or
+``step``).
 The step is a quarter-cycle jump of the carrier at a random time in the
 narrow stage. Its slips count the step itself whenever a group end falls
 before the loop has pulled the error under a quarter cycle.
@@ -977,6 +979,18 @@ before the loop has pulled the error under a quarter cycle.
      - 2 of 48
      - 0
      - 0
+   * - Same, present loops
+     - 2 of 45
+     - 1
+     - 3 of 48
+     -
+     -
+   * - Same, lean build, new / present loops
+     - 0 of 47 / 2 of 45
+     - 0 / 1
+     - 1 / 3 of 48
+     - 0 /
+     - 0 /
    * - K = 1,024, carrier ±0.02 cycle per symbol
      - 0 of 46
      - 1
@@ -1013,6 +1027,12 @@ before the loop has pulled the error under a quarter cycle.
      - 0 of 96
      - 0
      - 0
+   * - Same, present loops
+     - 0 of 96
+     - 2
+     - 0 of 96
+     -
+     -
    * - K = 64, carrier ±0.02 cycle per symbol
      - 0 of 95
      - 0
@@ -1062,7 +1082,8 @@ What the model shows, on these counts:
   the narrow stage it fired once in about 940 bursts and recovered the
   quarter-cycle steps below.
 * The symbol-clock edges of ±100 ppm and the carrier edges of ±0.02 cycle
-  per symbol cost nothing measurable. At the Doppler-rate limit the steady
+  per symbol cost nothing measurable. The present loops slipped on 2 of 45
+  bursts at the clock edge in each build, about their rate without it. At the Doppler-rate limit the steady
   lag was 0.02 to 0.03 cycle as budgeted, and 2 of 46 K = 1,024 bursts and
   1 of 96 K = 64 bursts slipped (one examined slip happened in the pull-in,
   before the rate mattered).
