@@ -4,40 +4,40 @@ module fol_ilv
   import fol_pkg::*;
   import fol_ilv_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // Half-iteration control. Only K, f1 and f2 of the job are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dec_job_t               i_job,
+    input  dec_job_t                      i_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   i_half_start,
-    input  logic                   i_half_outer,
-    input  logic     [ ITER_W-1:0] i_iter,
-    input  logic                   i_half_done,
+    input  logic                          i_half_start,
+    input  logic                          i_half_outer,
+    input  logic     [        ITER_W-1:0] i_iter,
+    input  logic                          i_half_done,
     // Engine side
-    input  logic                   i_apri_rd_en,
-    input  logic     [CODED_W-1:0] i_apri_rd_idx,
-    output logic     [  EXT_W-1:0] o_apri_rd_data,
-    input  logic                   i_ext_wr_en,
-    input  logic     [CODED_W-1:0] i_ext_wr_idx,
-    input  logic     [  EXT_W-1:0] i_ext_wr_data,
-    input  logic                   i_dec_wr_en,
-    input  logic     [    K_W-1:0] i_dec_wr_idx,
-    input  logic                   i_dec_wr_bit,
+    input  logic                          i_apri_rd_en,
+    input  logic     [       CODED_W-1:0] i_apri_rd_idx,
+    output logic     [         EXT_W-1:0] o_apri_rd_data,
+    input  logic                          i_ext_wr_en,
+    input  logic     [       CODED_W-1:0] i_ext_wr_idx,
+    input  logic     [         EXT_W-1:0] i_ext_wr_data,
+    input  logic                          i_dec_wr_en,
+    input  logic     [           K_W-1:0] i_dec_wr_idx,
+    input  logic                          i_dec_wr_bit,
     // Outer half outcome
-    output logic                   o_outer_done,
-    output logic                   o_crc_ok,
-    output logic                   o_dec_same,
+    output logic                          o_outer_done,
+    output logic                          o_crc_ok,
+    output logic                          o_dec_same,
     // Payload reads by fol_out
-    input  logic                   i_dec_rd_en,
-    input  logic     [        6:0] i_dec_rd_addr,
-    output logic                   o_dec_rd_valid,
-    output logic     [        7:0] o_dec_rd_data,
+    input  logic                          i_dec_rd_en,
+    input  logic     [PAYLOAD_ADDR_W-1:0] i_dec_rd_addr,
+    output logic                          o_dec_rd_valid,
+    output logic     [               7:0] o_dec_rd_data,
     // Profile checker
-    input  logic                   i_chk_start,
-    input  prof_t                  i_chk_prof,
-    output logic                   o_chk_done,
-    output logic                   o_chk_ok
+    input  logic                          i_chk_start,
+    input  prof_t                         i_chk_prof,
+    output logic                          o_chk_done,
+    output logic                          o_chk_ok
 );
 
   localparam int EXT_ADDR_W = $clog2(EXT_DEPTH);

@@ -5,42 +5,42 @@ module fol_out
   import fol_regs_pkg::*;
   import fol_out_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  out_cfg_t                  i_cfg,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  out_cfg_t                      i_cfg,
     // Results from fol_jobq
-    input  logic                      i_res_valid,
-    output logic                      o_res_ready,
-    input  res_t                      i_res,
+    input  logic                          i_res_valid,
+    output logic                          o_res_ready,
+    input  res_t                          i_res,
     // Decision bank reads
-    output logic                      o_dec_rd_en,
-    output logic     [           6:0] o_dec_rd_addr,
-    input  logic                      i_dec_rd_valid,
-    input  logic     [           7:0] i_dec_rd_data,
-    output logic                      o_bank_released,
+    output logic                          o_dec_rd_en,
+    output logic     [PAYLOAD_ADDR_W-1:0] o_dec_rd_addr,
+    input  logic                          i_dec_rd_valid,
+    input  logic     [               7:0] i_dec_rd_data,
+    output logic                          o_bank_released,
     // AXI write, ID 1
-    output logic                      o_aw_valid,
-    input  logic                      i_aw_ready,
-    output axi_a_t                    o_aw,
-    output logic                      o_w_valid,
-    input  logic                      i_w_ready,
-    output axi_w_t                    o_w,
-    input  logic                      i_b_valid,
-    output logic                      o_b_ready,
+    output logic                          o_aw_valid,
+    input  logic                          i_aw_ready,
+    output axi_a_t                        o_aw,
+    output logic                          o_w_valid,
+    input  logic                          i_w_ready,
+    output axi_w_t                        o_w,
+    input  logic                          i_b_valid,
+    output logic                          o_b_ready,
     // SLVERR and DECERR both count as errors, so RESP[0] is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     [           1:0] i_b_resp,
+    input  logic     [               1:0] i_b_resp,
     /* verilator lint_on UNUSEDSIGNAL */
     // Completion ring
-    output logic     [COMP_IDX_W-1:0] o_comp_head,
+    output logic     [    COMP_IDX_W-1:0] o_comp_head,
     // Quiesce
-    input  logic                      i_quiesce,
-    output logic                      o_idle,
+    input  logic                          i_quiesce,
+    output logic                          o_idle,
     // Events
-    output logic                      o_evt_job_done,
-    output logic                      o_evt_out_err,
-    output logic                      o_evt_early_stop,
-    output logic                      o_evt_crc_fail
+    output logic                          o_evt_job_done,
+    output logic                          o_evt_out_err,
+    output logic                          o_evt_early_stop,
+    output logic                          o_evt_crc_fail
 );
 
   localparam int BEAT_BYTES = AXI_STRB_W;
@@ -323,31 +323,40 @@ module fol_out
   // Register the control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= OUT_IDLE;
-      head_r     <= '0;
-      aw_valid_r <= 1'b0;
-      aw_sent_r  <= 1'b0;
-      w_sent_r   <= 1'b0;
-      w_valid_r  <= 1'b0;
-      released_r <= 1'b0;
-      data_b_r   <= '0;
-      data_err_r <= 1'b0;
-      comp_err_r <= 1'b0;
+      state_r     <= OUT_IDLE;
+      head_r      <= '0;
+      aw_valid_r  <= 1'b0;
+      aw_sent_r   <= 1'b0;
+      w_sent_r    <= 1'b0;
+      w_valid_r   <= 1'b0;
+      released_r  <= 1'b0;
+      data_b_r    <= '0;
+      data_err_r  <= 1'b0;
+      comp_err_r  <= 1'b0;
+      rd_issued_r <= '0;
+      rd_recv_r   <= '0;
+      beat_base_r <= '0;
+      sts_beat_r  <= '0;
     end else begin
-      state_r    <= state_nxt;
-      head_r     <= head_nxt;
-      aw_valid_r <= aw_valid_nxt;
-      aw_sent_r  <= aw_sent_nxt;
-      w_sent_r   <= w_sent_nxt;
-      w_valid_r  <= w_valid_nxt;
-      released_r <= released_nxt;
-      data_b_r   <= data_b_nxt;
-      data_err_r <= data_err_nxt;
-      comp_err_r <= comp_err_nxt;
+      state_r     <= state_nxt;
+      head_r      <= head_nxt;
+      aw_valid_r  <= aw_valid_nxt;
+      aw_sent_r   <= aw_sent_nxt;
+      w_sent_r    <= w_sent_nxt;
+      w_valid_r   <= w_valid_nxt;
+      released_r  <= released_nxt;
+      data_b_r    <= data_b_nxt;
+      data_err_r  <= data_err_nxt;
+      comp_err_r  <= comp_err_nxt;
+      rd_issued_r <= rd_issued_nxt;
+      rd_recv_r   <= rd_recv_nxt;
+      beat_base_r <= beat_base_nxt;
+      sts_beat_r  <= sts_beat_nxt;
     end
   end
 
-  // Load the datapath registers
+  // Load the datapath registers. The slot and phase are loaded with each
+  // result before anything reads them, so they carry no reset.
   always_ff @(posedge i_clk) begin
     res_r          <= res_nxt;
     slot_r         <= slot_nxt;
@@ -355,18 +364,14 @@ module fol_out
     payload_addr_r <= payload_addr_nxt;
     status_addr_r  <= status_addr_nxt;
     comp_addr_r    <= comp_addr_nxt;
-    rd_issued_r    <= rd_issued_nxt;
-    rd_recv_r      <= rd_recv_nxt;
-    beat_base_r    <= beat_base_nxt;
     asm_r          <= asm_nxt;
-    sts_beat_r     <= sts_beat_nxt;
     aw_r           <= aw_nxt;
     w_r            <= w_nxt;
   end
 
   // Outputs
   assign o_dec_rd_en = rd_issue;
-  assign o_dec_rd_addr = rd_issued_r[6:0];
+  assign o_dec_rd_addr = rd_issued_r[PAYLOAD_ADDR_W-1:0];
   assign o_bank_released = released_r;
   assign o_aw_valid = aw_valid_r;
   assign o_aw = aw_r;

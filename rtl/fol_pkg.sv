@@ -20,6 +20,7 @@ package fol_pkg;
   localparam int MIN_K = 64;
   localparam int MAX_K = 1024;
   localparam int K_W = 11;
+  localparam int PAYLOAD_ADDR_W = $clog2(MAX_K / 8);
   localparam int CRC_BITS = 16;
   localparam int TAIL_BITS = 4;
   localparam int MAX_CODED = 2 * (MAX_K + CRC_BITS + TAIL_BITS);
