@@ -2945,14 +2945,14 @@ load average of about 30 during the later runs.
      - UNKNOWN in 12 s, lemma ``l_a0_ou6_diff0_r``. Task ``bmc`` (depth
        12): FAIL, ``a_outer_a0`` at step 8, 11 s.
    * - ``ilv_bij``
-     - fol_ilv_chk.sv:249, a repeat no longer clears the verdict
+     - fol_ilv_chk.sv:232, a repeat no longer clears the verdict
        (``if (dup)`` becomes ``if (1'b0)``)
      - sby prove, depth 4
      - UNKNOWN in 5 s, ``a_bijection`` and ``l_verdict``. Task ``bmc``
        (depth 24) passes, because the first repeat comes after the
        168-cycle map sweep.
    * - ``ilv_bij``
-     - fol_ilv_chk.sv:89, the ``f1 >= N`` refusal dropped
+     - fol_ilv_chk.sv:70, the ``f1 >= N`` refusal dropped
      - sby prove, depth 4
      - UNKNOWN in 3 s, lemma ``l_ranges`` only. Task ``bmc`` (depth 24)
        passes, as above.

@@ -19,25 +19,6 @@ module fol_ilv_chk
   localparam int SPILL_W = SYM_W + 1;
   localparam int LEAD_MIN = 24;
 
-  typedef enum logic [2:0] {
-    CHK_IDLE,
-    CHK_RANGE,
-    CHK_SWEEP,
-    CHK_GEN,
-    CHK_DRAIN,
-    CHK_DONE
-  } chk_state_e;
-
-  typedef struct packed {
-    logic [K_W-1:0]    k;
-    logic [7:0]        d;
-    logic [4:0]        p;
-    logic [5:0]        lead_len;
-    logic [QPP_W-1:0]  f1;
-    logic [QPP_W-1:0]  f2;
-    logic [ITER_W-1:0] iter_limit;
-  } chk_prof_t;
-
   chk_state_e                  state_r;
   chk_state_e                  state_nxt;
   chk_prof_t                   prof_r;

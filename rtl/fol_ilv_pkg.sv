@@ -18,6 +18,27 @@ package fol_ilv_pkg;
   localparam logic [15:0] CRC_POLY = 16'h1021;
   localparam logic [15:0] CRC_INIT = 16'hFFFF;
 
+  // Profile check states
+  typedef enum logic [2:0] {
+    CHK_IDLE,
+    CHK_RANGE,
+    CHK_SWEEP,
+    CHK_GEN,
+    CHK_DRAIN,
+    CHK_DONE
+  } chk_state_e;
+
+  // Profile fields held by the check
+  typedef struct packed {
+    logic [K_W-1:0]    k;
+    logic [7:0]        d;
+    logic [4:0]        p;
+    logic [5:0]        lead_len;
+    logic [QPP_W-1:0]  f1;
+    logic [QPP_W-1:0]  f2;
+    logic [ITER_W-1:0] iter_limit;
+  } chk_prof_t;
+
   // Window snapshot of the forward generator, taken at a window's top index
   typedef struct packed {
     logic [CODED_W-1:0] idx;

@@ -7,19 +7,16 @@ module ilv_chk_spill_guard
     parameter int PROF_W  = 64,
     parameter int SPILL_W = SYM_W + 1
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic [        2:0] state_r,
-    input logic [ PROF_W-1:0] prof_r,
-    input logic [CODED_W-1:0] n_r,
-    input logic [CODED_W-1:0] seg_left_r,
-    input logic [SPILL_W-1:0] spilled_r,
-    input logic               seg_done_r,
-    input logic               range_ok
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input chk_state_e               state_r,
+    input logic       [ PROF_W-1:0] prof_r,
+    input logic       [CODED_W-1:0] n_r,
+    input logic       [CODED_W-1:0] seg_left_r,
+    input logic       [SPILL_W-1:0] spilled_r,
+    input logic                     seg_done_r,
+    input logic                     range_ok
 );
-
-  localparam logic [2:0] CHK_RANGE = 3'd1;
-  localparam logic [2:0] CHK_SWEEP = 3'd2;
 
   logic [K_W-1:0] k;
   logic [    7:0] d;
