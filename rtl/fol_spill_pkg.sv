@@ -59,6 +59,45 @@ package fol_spill_pkg;
     logic [SEQ_W-1:0]      seq;
   } wr_trk_t;
 
+  // Job placement states
+  typedef enum logic [1:0] {
+    JOB_IDLE  = 2'd0,
+    JOB_OFFER = 2'd1,
+    JOB_OP    = 2'd2,
+    JOB_WAIT  = 2'd3
+  } job_state_e;
+
+  // Pending-slot admission states
+  typedef enum logic [1:0] {
+    ADM_IDLE  = 2'd0,
+    ADM_OP    = 2'd1,
+    ADM_WAIT  = 2'd2,
+    ADM_OFFER = 2'd3
+  } adm_state_e;
+
+  // Ring-state accesses other than the token's
+  typedef enum logic [1:0] {
+    OP_PEND   = 2'd0,
+    OP_REWIND = 2'd1,
+    OP_FREE   = 2'd2,
+    OP_ADMIT  = 2'd3
+  } op_kind_e;
+
+  // Steps of one such access
+  typedef enum logic [1:0] {
+    OP_STEP_IDLE  = 2'd0,
+    OP_STEP_TAKE  = 2'd1,
+    OP_STEP_WRITE = 2'd2
+  } op_step_e;
+
+  // Write engine states
+  typedef enum logic [1:0] {
+    ENG_IDLE = 2'd0,
+    ENG_DATA = 2'd1,
+    ENG_ADDR = 2'd2,
+    ENG_SEND = 2'd3
+  } eng_state_e;
+
   // Configuration fields read by fol_spill
   typedef struct packed {
     logic [K_W-1:0]       k;

@@ -46,27 +46,6 @@ module fol_spill_ring
   localparam int RING_W = $bits(ring_state_t);
   localparam int SWEEP_W = CH_W + 1;
 
-  typedef enum logic [1:0] {
-    JOB_IDLE  = 2'd0,
-    JOB_OFFER = 2'd1,
-    JOB_OP    = 2'd2,
-    JOB_WAIT  = 2'd3
-  } job_state_e;
-
-  typedef enum logic [1:0] {
-    ADM_IDLE  = 2'd0,
-    ADM_OP    = 2'd1,
-    ADM_WAIT  = 2'd2,
-    ADM_OFFER = 2'd3
-  } adm_state_e;
-
-  typedef enum logic [1:0] {
-    OP_PEND   = 2'd0,
-    OP_REWIND = 2'd1,
-    OP_FREE   = 2'd2,
-    OP_ADMIT  = 2'd3
-  } op_kind_e;
-
   // Initial sweep
   logic        [ SWEEP_W-1:0] sweep_r;
   logic                       init_r;
@@ -93,7 +72,7 @@ module fol_spill_ring
   logic                       op_start;
   op_kind_e                   op_kind;
   logic        [    CH_W-1:0] op_ch;
-  logic        [         1:0] op_step_r;
+  op_step_e                   op_step_r;
   op_kind_e                   op_kind_r;
   logic        [    CH_W-1:0] op_ch_r;
   logic        [   RSV_W-1:0] op_size_r;
@@ -165,7 +144,7 @@ module fol_spill_ring
           end
         end
         JOB_WAIT: begin
-          if (op_step_r == 2'd2) begin
+          if (op_step_r == OP_STEP_WRITE) begin
             job_state_r <= JOB_IDLE;
           end
         end
@@ -237,7 +216,7 @@ module fol_spill_ring
           end
         end
         ADM_WAIT: begin
-          if (op_step_r == 2'd1) begin
+          if (op_step_r == OP_STEP_TAKE) begin
             adm_r.hdr_off <= ring_rd.pend_off;
             adm_r.size    <= ring_rd.pend_size;
             adm_r.seq     <= ring_rd.pend_seq;
@@ -301,7 +280,7 @@ module fol_spill_ring
     op_start = 1'b0;
     op_kind  = OP_FREE;
     op_ch    = free_r.ch;
-    if (op_window && op_step_r == '0) begin
+    if (op_window && op_step_r == OP_STEP_IDLE) begin
       if (job_state_r == JOB_OP) begin
         op_start = 1'b1;
         op_kind  = job_pend_r ? OP_PEND : OP_REWIND;
@@ -330,27 +309,27 @@ module fol_spill_ring
   // Run the picked access
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_step_r <= '0;
+      op_step_r <= OP_STEP_IDLE;
       op_kind_r <= OP_FREE;
       op_ch_r   <= '0;
       op_size_r <= '0;
     end else begin
       if (op_start) begin
-        op_step_r <= 2'd1;
+        op_step_r <= OP_STEP_TAKE;
         op_kind_r <= op_kind;
         op_ch_r   <= op_ch;
         op_size_r <= (op_kind == OP_FREE) ? free_r.size : job_r.size;
-      end else if (op_step_r == 2'd1) begin
-        op_step_r <= 2'd2;
-      end else if (op_step_r == 2'd2) begin
-        op_step_r <= '0;
+      end else if (op_step_r == OP_STEP_TAKE) begin
+        op_step_r <= OP_STEP_WRITE;
+      end else if (op_step_r == OP_STEP_WRITE) begin
+        op_step_r <= OP_STEP_IDLE;
       end
     end
   end
 
   // Take the ring word read in the first step
   always_ff @(posedge i_clk) begin
-    if (op_step_r == 2'd1) begin
+    if (op_step_r == OP_STEP_TAKE) begin
       op_rd_r <= ring_rd;
     end
   end
@@ -400,7 +379,7 @@ module fol_spill_ring
     end else if (op_start) begin
       ring_en   = 1'b1;
       ring_addr = op_ch;
-    end else if (op_step_r == 2'd2 && op_kind_r != OP_ADMIT) begin
+    end else if (op_step_r == OP_STEP_WRITE && op_kind_r != OP_ADMIT) begin
       ring_en   = 1'b1;
       ring_we   = 1'b1;
       ring_addr = op_ch_r;
@@ -424,7 +403,7 @@ module fol_spill_ring
 `ifndef SYNTHESIS
   a_no_negative_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   op_step_r == 2'd2 && (op_kind_r == OP_FREE || op_kind_r == OP_REWIND)
+                   op_step_r == OP_STEP_WRITE && (op_kind_r == OP_FREE || op_kind_r == OP_REWIND)
                    |-> op_rd_r.used >= RING_OFF_W'(op_size_r))
   else $error("fol_spill_ring: ring %0d occupancy would go negative", op_ch_r);
 
@@ -485,7 +464,7 @@ module fol_spill_ring
 
   a_admit_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   adm_state_r == ADM_WAIT && op_step_r == 2'd1 |->
+                   adm_state_r == ADM_WAIT && op_step_r == OP_STEP_TAKE |->
                    op_kind_r == OP_ADMIT && op_ch_r == adm_r.ch)
   else $error("fol_spill_ring: admission of channel %0d took another access's word", adm_r.ch);
 
@@ -511,7 +490,8 @@ module fol_spill_ring
   end
 
   a_op_read_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_step_r == 2'd1 |-> ring_read_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   op_step_r == OP_STEP_TAKE |-> ring_read_r)
   else $error("fol_spill_ring: access of channel %0d took a word it did not read", op_ch_r);
 
   a_tok_read_valid :

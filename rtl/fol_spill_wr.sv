@@ -56,13 +56,6 @@ module fol_spill_wr
   localparam int BEAT_W = 2;
   localparam int RING_PROD_W = CH_W + RING_SIZE_W;
 
-  typedef enum logic [1:0] {
-    ENG_IDLE = 2'd0,
-    ENG_DATA = 2'd1,
-    ENG_ADDR = 2'd2,
-    ENG_SEND = 2'd3
-  } eng_state_e;
-
   // Write queue
   wr_req_t    [  REQ_DEPTH-1:0] req_r;
   logic       [  REQ_DEPTH-1:0] req_live_r;

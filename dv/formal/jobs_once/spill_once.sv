@@ -31,13 +31,6 @@ module spill_once_fv
     input logic        [      CH_W-1:0] i_pick_ch
 );
 
-  localparam logic [1:0] JOB_IDLE = 2'd0;
-  localparam logic [1:0] JOB_OFFER = 2'd1;
-  localparam logic [1:0] JOB_OP = 2'd2;
-  localparam logic [1:0] JOB_WAIT = 2'd3;
-  localparam logic [1:0] OP_REWIND = 2'd1;
-  localparam logic [1:0] OP_FREE = 2'd2;
-
   logic                         started_r = 1'b0;
   logic        [SLOT_CNT_W-1:0] phase_r;
   logic                         tok_valid_r;
@@ -362,7 +355,7 @@ module spill_once_fv
   // the unit writes them, so compare only when none is on its way
   assign chan_word = u_ring.u_ring_ram.g_flops.mem[i_pick_ch[$clog2(CHANNELS)-1:0]];
   assign chan_busy = (u_ring.free_valid_r && u_ring.free_r.ch == i_pick_ch) ||
-      (u_ring.op_step_r != '0 && u_ring.op_ch_r == i_pick_ch &&
+      (u_ring.op_step_r != OP_STEP_IDLE && u_ring.op_ch_r == i_pick_ch &&
        (u_ring.op_kind_r == OP_FREE || u_ring.op_kind_r == OP_REWIND)) ||
       ((u_ring.job_state_r == JOB_OP || u_ring.job_state_r == JOB_WAIT) &&
        !u_ring.job_pend_r && u_ring.job_r.ch == i_pick_ch);
@@ -410,12 +403,6 @@ module spill_once_fv
 
 `ifndef FOL_BMC
   // Induction lemmas
-  localparam logic [1:0] OP_PEND = 2'd0;
-  localparam logic [1:0] OP_ADMIT = 2'd3;
-  localparam logic [1:0] ADM_IDLE = 2'd0;
-  localparam logic [1:0] ADM_WAIT = 2'd2;
-  localparam logic [1:0] ADM_OFFER = 2'd3;
-
   logic                         job_drop_wait;
   logic                         job_pend_wait;
   logic        [RING_OFF_W-1:0] owed;
@@ -434,7 +421,7 @@ module spill_once_fv
   assign adm_ch = u_ring.adm_r.ch;
   assign owed =
       ((u_ring.free_valid_r && u_ring.free_r.ch == i_pick_ch) ? RING_OFF_W'(u_ring.free_r.size) : '0) +
-      ((u_ring.op_step_r != '0 && op_ch == i_pick_ch &&
+      ((u_ring.op_step_r != OP_STEP_IDLE && op_ch == i_pick_ch &&
         (u_ring.op_kind_r == OP_FREE || u_ring.op_kind_r == OP_REWIND)) ?
        RING_OFF_W'(u_ring.op_size_r) : '0) +
       ((u_ring.job_state_r == JOB_OP && !u_ring.job_pend_r && u_ring.job_r.ch == i_pick_ch) ?
@@ -442,7 +429,7 @@ module spill_once_fv
 
   l_phase :
   assert property (@(posedge i_clk) !i_rst_n || (phase_r <= PHASE_LAST &&
-                   tok_ch_r < CH_W'(CHANNELS) && u_ring.op_step_r <= 2'd2));
+                   tok_ch_r < CH_W'(CHANNELS) && u_ring.op_step_r <= OP_STEP_WRITE));
 
   l_channels :
   assert property (@(posedge i_clk) !i_rst_n ||
@@ -454,14 +441,14 @@ module spill_once_fv
 
   l_before_init :
   assert property (@(posedge i_clk) !i_rst_n || u_ring.init_r ||
-                   (u_ring.sweep_r < (CH_W + 1)'(CHANNELS) && u_ring.op_step_r == '0 &&
+                   (u_ring.sweep_r < (CH_W + 1)'(CHANNELS) && u_ring.op_step_r == OP_STEP_IDLE &&
                     !u_ring.free_valid_r && !tok_valid_r && u_ring.adm_state_r == ADM_IDLE &&
                     (u_ring.occupied_r == '0 || (u_ring.job_state_r == JOB_OP &&
                      u_ring.job_pend_r && u_ring.occupied_r == CHANNELS'(1) << u_ring.job_r.ch))));
 
   l_job_op :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   ((u_ring.job_state_r == JOB_WAIT) == (u_ring.op_step_r != '0 &&
+                   ((u_ring.job_state_r == JOB_WAIT) == (u_ring.op_step_r != OP_STEP_IDLE &&
                     (u_ring.op_kind_r == OP_PEND || u_ring.op_kind_r == OP_REWIND))));
 
   l_job_op_match :
@@ -471,13 +458,13 @@ module spill_once_fv
 
   l_adm_op :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   (u_ring.op_step_r == '0 || u_ring.op_kind_r != OP_ADMIT ||
+                   (u_ring.op_step_r == OP_STEP_IDLE || u_ring.op_kind_r != OP_ADMIT ||
                     (op_ch == adm_ch && u_ring.adm_state_r ==
-                     (u_ring.op_step_r == 2'd1 ? ADM_WAIT : ADM_OFFER))));
+                     (u_ring.op_step_r == OP_STEP_TAKE ? ADM_WAIT : ADM_OFFER))));
 
   l_adm_wait :
   assert property (@(posedge i_clk) !i_rst_n || u_ring.adm_state_r != ADM_WAIT ||
-                   (u_ring.op_step_r == 2'd1 && u_ring.op_kind_r == OP_ADMIT));
+                   (u_ring.op_step_r == OP_STEP_TAKE && u_ring.op_kind_r == OP_ADMIT));
 
   l_adm_slot :
   assert property (@(posedge i_clk) !i_rst_n || u_ring.adm_state_r == ADM_IDLE ||
@@ -488,14 +475,14 @@ module spill_once_fv
                    u_ring.occupied_r[u_ring.job_r.ch]);
 
   l_op_phase :
-  assert property (@(posedge i_clk) !i_rst_n || u_ring.op_step_r == '0 ||
+  assert property (@(posedge i_clk) !i_rst_n || u_ring.op_step_r == OP_STEP_IDLE ||
                    phase_r == PHASE_LAST || phase_r <= PH_OP_LAST + 5'(u_ring.op_step_r));
 
   l_op_read :
   assert property (@(posedge i_clk) !i_rst_n ||
-                   (u_ring.op_step_r != 2'd1 ||
+                   (u_ring.op_step_r != OP_STEP_TAKE ||
                     u_ring.u_ring_ram.g_flops.rdata_r == op_word) &&
-                   (u_ring.op_step_r != 2'd2 ||
+                   (u_ring.op_step_r != OP_STEP_WRITE ||
                     u_ring.op_rd_r == op_word));
 
   l_tok_read :
@@ -513,7 +500,7 @@ module spill_once_fv
   logic [RING_OFF_W-1:0] owed_pos;
 
   assign owed_pos =
-      ((u_ring.op_step_r != '0 && op_ch == i_pick_ch && u_ring.op_kind_r == OP_REWIND) ?
+      ((u_ring.op_step_r != OP_STEP_IDLE && op_ch == i_pick_ch && u_ring.op_kind_r == OP_REWIND) ?
        RING_OFF_W'(u_ring.op_size_r) : '0) +
       ((u_ring.job_state_r == JOB_OP && !u_ring.job_pend_r && u_ring.job_r.ch == i_pick_ch) ?
        RING_OFF_W'(u_ring.job_r.size) : '0);
@@ -522,7 +509,7 @@ module spill_once_fv
   assert property (@(posedge i_clk) !i_rst_n ||
                    (pos_r < i_ring_units && owed_pos <= i_ring_units &&
                     (u_ring.job_state_r == JOB_IDLE || RING_OFF_W'(u_ring.job_r.size) <= i_ring_units) &&
-                    (u_ring.op_step_r == '0 || u_ring.op_kind_r != OP_REWIND ||
+                    (u_ring.op_step_r == OP_STEP_IDLE || u_ring.op_kind_r != OP_REWIND ||
                      RING_OFF_W'(u_ring.op_size_r) <= i_ring_units) &&
                     (!lost_valid_r || RING_OFF_W'(lost_r.size) <= i_ring_units) &&
                     (!u_ring.init_r || chan_word.wr_pos < i_ring_units)));
