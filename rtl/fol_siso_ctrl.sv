@@ -44,12 +44,6 @@ module fol_siso_ctrl
   // A pilot period D + P reaches 271 symbols
   localparam int SEG_W = 9;
 
-  typedef enum logic [1:0] {
-    HALF_IDLE = 2'd0,
-    HALF_RUN  = 2'd1,
-    HALF_DONE = 2'd2
-  } half_e;
-
   half_e                                        state_r;
   half_cfg_t                                    cfg_r;
   logic        [     SEG_W-1:0]                 seg_len_r;

@@ -55,6 +55,13 @@ package fol_siso_pkg;
     REC_BWD  = 2'd3
   } rec_e;
 
+  // Half-iteration states
+  typedef enum logic [1:0] {
+    HALF_IDLE = 2'd0,
+    HALF_RUN  = 2'd1,
+    HALF_DONE = 2'd2
+  } half_e;
+
   // One issued step of a lane
   typedef struct packed {
     logic                  valid;

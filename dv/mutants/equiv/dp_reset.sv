@@ -17,8 +17,6 @@ module siso_dp_reset_fv
     input logic     [        ALPHA_W-1:0]                i_alpha_rd_data
 );
 
-  localparam logic [1:0] HALF_IDLE = 2'd0;
-  localparam logic [1:0] HALF_RUN = 2'd1;
   localparam int SET_FWD = 0;
   localparam int SET_WARM = 1;
   localparam int SET_BWD = 2;

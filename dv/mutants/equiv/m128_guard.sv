@@ -12,7 +12,7 @@ module siso_lane_guard
     input logic                                i_fwd_done,
     input logic                                i_warm_done,
     input logic                                i_bwd_done,
-    input logic      [          1:0]           state_r,
+    input half_e                               state_r,
     input half_cfg_t                           cfg_r,
     input logic                                ld_active_r,
     input logic      [WIN_IDX_W-1:0]           ld_win_r,
@@ -63,7 +63,6 @@ module siso_lane_guard
     input logic                                pend_last_r
 );
 
-  localparam logic [1:0] HALF_IDLE = 2'd0;
   localparam int W = WIN_IDX_W + 1;
   localparam int STAGES = 7;
 
