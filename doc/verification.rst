@@ -2990,12 +2990,12 @@ load average of about 30 during the later runs.
        abort status, not completion. Task ``jobq_live`` (depth 24): FAIL,
        ``a_progress`` at step 21, 21 s.
    * - ``jobs_once_metrics``
-     - fol_siso_acs.sv:38, ``sum_b`` without ``- i_ref``
+     - fol_siso_acs.sv:40, ``sum_b`` without ``- i_ref``
      - sby prove, depth 1
      - UNKNOWN in 3 s, ``a_metric``. Task ``metrics_bmc`` (depth 3): FAIL,
        ``a_metric`` at step 1, 2 s.
    * - ``jobs_once_metrics``
-     - fol_siso_acs.sv:60, the upper clamp at 512 in place of ``METRIC_MAX``
+     - fol_siso_acs.sv:62, the upper clamp at 512 in place of ``METRIC_MAX``
      - sby prove, depth 1
      - UNKNOWN in 3 s, ``a_metric``. Task ``metrics_bmc`` (depth 3): FAIL,
        ``a_metric`` at step 1, 1 s.
@@ -3054,7 +3054,7 @@ load average of about 30 during the later runs.
        ``outer_fwd_floor`` fails. ``outer_range`` passes, because this start
        breaks a lemma before it breaks the range.
    * - ``metric_range_inner`` and ``metric_range_outer``
-     - fol_siso_acs.sv:38, ``sum_b`` without ``- i_ref``, as for
+     - fol_siso_acs.sv:40, ``sum_b`` without ``- i_ref``, as for
        ``jobs_once_metrics``
      - sby, base and step tasks
      - ``inner_fwd_floor``, ``inner_warm_floor`` and ``outer_fwd_top`` fail,

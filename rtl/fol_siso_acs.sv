@@ -8,6 +8,8 @@ module fol_siso_acs
     parameter int METRIC_W   = MET_W,
     parameter int BRANCH_W   = BR_W
 ) (
+    // Clocks the assertions only
+    input  logic                                             i_clk,
     input  logic signed [       METRIC_W-1:0]                i_metric_a,
     input  logic        [          COR_W-1:0]                i_corr_a,
     input  logic signed [       BRANCH_W-1:0]                i_branch_a,
@@ -67,5 +69,52 @@ module fol_siso_acs
   end
 
   assign o_corr = (MAXSTAR_EN && i_valid_a && i_valid_b) ? i_table[index] : '0;
+
+`ifndef SYNTHESIS
+  // Keep every property to one expression, which the formal tools also take
+  int sum_a_full;
+  int sum_b_full;
+  int clamp_a;
+  int clamp_b;
+
+  function automatic int clamp(input int value);
+    if (value > int'(METRIC_MAX)) begin
+      return int'(METRIC_MAX);
+    end else if (value < int'(METRIC_MIN)) begin
+      return int'(METRIC_MIN);
+    end
+    return value;
+  endfunction
+
+  // Form the sums in full width
+  assign sum_a_full = int'(i_metric_a) + int'(i_corr_a) + int'(i_branch_a) - int'(i_ref);
+  assign sum_b_full = int'(i_metric_b) + int'(i_corr_b) + int'(i_branch_b) - int'(i_ref);
+  assign clamp_a = clamp(sum_a_full);
+  assign clamp_b = clamp(sum_b_full);
+
+  a_no_wrap :
+  assert property (@(posedge i_clk) int'(sum_a) == sum_a_full && int'(sum_b) == sum_b_full)
+  else $error("fol_siso_acs: normalized sum wraps, %0d and %0d", sum_a_full, sum_b_full);
+
+  a_no_path :
+  assert property (@(posedge i_clk) i_valid_a || i_valid_b ||
+                   (o_metric == METRIC_MIN && o_corr == '0))
+  else $error("fol_siso_acs: state without a valid path left at %0d", o_metric);
+
+  a_best_bound :
+  assert property (@(posedge i_clk) (!i_valid_a || int'(o_metric) >= clamp_a) &&
+                   (!i_valid_b || int'(o_metric) >= clamp_b))
+  else $error("fol_siso_acs: %0d is below a valid path, %0d or %0d", o_metric, clamp_a, clamp_b);
+
+  a_best_taken :
+  assert property (@(posedge i_clk) !(i_valid_a || i_valid_b) ||
+                   (i_valid_a && int'(o_metric) == clamp_a) ||
+                   (i_valid_b && int'(o_metric) == clamp_b))
+  else $error("fol_siso_acs: %0d is the sum of no valid path", o_metric);
+
+  a_corr_merge :
+  assert property (@(posedge i_clk) (MAXSTAR_EN && i_valid_a && i_valid_b) || o_corr == '0)
+  else $error("fol_siso_acs: correction %0d without two merging paths", o_corr);
+`endif
 
 endmodule

@@ -300,6 +300,7 @@ module fol_siso_dp
         .METRIC_W  (METRIC_W),
         .BRANCH_W  (BRANCH_W)
     ) u_acs (
+        .i_clk     (i_clk),
         .i_metric_a(acs_met_a[a]),
         .i_corr_a  (acs_cor_a[a]),
         .i_branch_a(acs_br_a[a]),

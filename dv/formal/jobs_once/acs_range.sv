@@ -36,6 +36,7 @@ module acs_range_fv
     fol_siso_acs #(
         .MAXSTAR_EN(m[0])
     ) u_acs (
+        .i_clk     (i_clk),
         .i_metric_a(i_metric_a),
         .i_corr_a  (i_corr_a),
         .i_branch_a(i_branch_a),
