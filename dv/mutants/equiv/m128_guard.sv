@@ -446,7 +446,7 @@ bind fol_siso siso_lane_guard u_lane_guard (
     .i_fwd_done  (fwd_done),
     .i_warm_done (warm_done),
     .i_bwd_done  (bwd_done),
-    .state_r     (2'(u_ctrl.state_r)),
+    .state_r     (u_ctrl.state_r),
     .cfg_r       (u_ctrl.cfg_r),
     .ld_active_r (u_ctrl.ld_active_r),
     .ld_win_r    (u_ctrl.ld_win_r),

@@ -93,7 +93,7 @@ bind fol_ilv_chk ilv_chk_spill_guard #(
 ) u_spill_guard (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .state_r   (3'(state_r)),
+    .state_r   (state_r),
     .prof_r    (prof_r),
     .n_r       (n_r),
     .seg_left_r(seg_left_r),
