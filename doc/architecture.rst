@@ -835,61 +835,68 @@ missed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 14 11 11 11 11 11 11
+   :widths: 20 12 10 10 10 10 10 10 8
 
    * - Point and loops
      - Slips
      - Sync failures
      - Missed
      - Jobs off the first data symbol
+     - Lost (missed or not decoded)
      - Corrections
      - Pilot drops
      - Bursts
    * - K = 1,024, default, present
-     - 8 of 470
-     - 9
-     - 10
-     - 4
+     - 12 of 699
+     - 13
+     - 21
+     - 11
+     - 34
      -
      -
-     - 480
+     - 720
    * - Same, new, fixed point
-     - 0 of 471
-     - 5
-     - 9
+     - 1 of 706
+     - 7
+     - 14
      - 0
+     - 21
      - 0
-     - 5
-     - 480
+     - 7
+     - 720
    * - Same, new, correction from group 1
      - 3 of 467
      - 6
      - 13
      - 0
+     - 19
      - 39
      - 9
      - 480
    * - K = 1,024, lean, present
-     - 6 of 461
-     - 7
-     - 19
-     - 9
+     - 7 of 690
+     - 8
+     - 30
+     - 16
+     - 39
      -
      -
-     - 480
+     - 720
    * - Same, new, fixed point
-     - 1 of 470
-     - 6
-     - 10
+     - 3 of 705
+     - 15
+     - 15
      - 0
-     - 1
-     - 0
-     - 480
+     - 31
+     - 3
+     - 3
+     - 720
    * - Same, new, correction from group 1
      - 3 of 469
      - 7
      - 11
      - 0
+     - 19
      - 13
      - 1
      - 480
@@ -898,6 +905,7 @@ missed.
      - 7
      - 4
      - 0
+     - 11
      -
      -
      - 400
@@ -906,6 +914,7 @@ missed.
      - 6
      - 5
      - 0
+     - 11
      - 0
      - 1
      - 400
@@ -914,6 +923,7 @@ missed.
      - 8
      - 6
      - 0
+     - 14
      - 9
      - 2
      - 400
@@ -922,6 +932,7 @@ missed.
      - 7
      - 3
      - 0
+     - 10
      -
      -
      - 400
@@ -930,6 +941,7 @@ missed.
      - 6
      - 3
      - 0
+     - 9
      - 0
      - 0
      - 400
@@ -938,16 +950,17 @@ missed.
      - 5
      - 4
      - 0
+     - 9
      - 4
      - 1
      - 400
 
-The K = 1,024 points ran at 4.50 dB (default) and 4.46 dB (lean) in two
-runs of 240 bursts (``TRACK_ARGS="--k 1024 --loops present,fixed --seed 1"``
-and ``--seed 2``), and the K = 64 points at 7.80 and 7.81 dB, ideal
+The K = 1,024 points ran at 4.50 dB (default) and 4.46 dB (lean) in three
+runs of 240 bursts (``TRACK_ARGS="--k 1024 --loops present,fixed --seed 1"``,
+``--seed 2`` and ``--seed 3``), and the K = 64 points at 7.80 and 7.81 dB, ideal
 synchronization plus 0.5 dB. The rows with the correction from group 1 ran
 with ``--correct-from 1``, the design before the correction moved to the
-narrow stage, on the same bursts. The new loops without that option ran
+narrow stage, on the bursts of the first two runs. The new loops without that option ran
 with ``--loops fixed`` (K = 1,024) and ``--loops float`` and ``fixed``
 (K = 64) on the same bursts as the present loops. The
 floating-point version ran on all 800 K = 64 bursts with counts equal to the
@@ -1048,23 +1061,23 @@ before the loop has pulled the error under a quarter cycle.
 
 What the model shows, on these counts:
 
-* Slips against the channel truth fall at K = 1,024 from 8 to 0 (default)
-  and from 6 to 1 (lean) of about 470 detected bursts, and synchronization
-  failures from 9 to 5 and from 7 to 6. These counts cannot show the bound
-  of 1e-4 (0 slips in 471 bursts leaves 6.4e-3 at 95 % confidence), and
-  the budget expects the pull-in to miss it. At K = 64 the two versions are
-  level within the counts (1 against 0 and 0 against 1 slips, 6 against 7
-  synchronization failures in both builds).
-* No job started off the first data symbol with the new loops, against 4
-  and 9 with the present ones. Those jobs are what makes the lean build
-  miss more bursts with the present loops (19 against 10 on the same 480
+* Slips against the channel truth fall at K = 1,024 from 12 to 1
+  (default) and from 7 to 3 (lean) of about 700 detected bursts, and the
+  bursts lost fall from 34 to 21 and from 39 to 31. These counts cannot
+  show the bound of 1e-4, and the budget expects the pull-in to miss it.
+  Synchronization failures fall from 13 to 7 in the default build but rise
+  from 8 to 15 in the lean build, 9 of them in the third run, which is not
+  explained. At K = 64 the two versions are level within the counts.
+* No job started off the first data symbol with the new loops, against 11
+  and 16 with the present ones. Those jobs are what makes the lean build
+  miss more bursts with the present loops (30 against 21 on the same 720
   bursts, 4.05 % against 2.45 % in ``make link-sync``). All 6 of the first
   run's lean build began on the first data symbol (the first 40 symbols
   agree at no shift) and slipped later, by a symbol of the strobe in 4 and
   by half a cycle of the carrier in 2. The alignment test of the link
   scripts scores the whole burst, so it counts such a burst as missed
   instead of slipped. The fix is the loops, which left none of these jobs
-  in either build (the lean build missed 11 of 480), and the alignment test
+  in either build (the lean build missed 15 of 720), and the alignment test
   should score only the start of the burst, which is not changed here.
   Acquisition and lead verification alone missed 20 and 18 of another 1,000
   bursts in the default and the lean build (a side check on the model at
@@ -1072,15 +1085,15 @@ What the model shows, on these counts:
 * The loops recover a quarter-cycle carrier step in the narrow stage: 2
   synchronization failures in 48 against 13 with the present loops.
 * Pilot verification removed every noise job that the present loops
-  stored, and the missed bursts did not rise at K = 1,024 (9 against 10 and
-  10 against 19). It still drops some real bursts: 5 against 4 missed at
+  stored, and the missed bursts did not rise at K = 1,024 (14 against 21
+  and 15 against 30). It still drops some real bursts: 5 against 4 missed at
   K = 64 in the default build and 2 drops in 48 bursts at the frequency
   edge, more than the budget's 2.9e-4 and 6.1e-5 (review row P1).
 * With the correction allowed from group 1 it fired in 39 of 467 detected
   K = 1,024 bursts of the default build, mostly in the pull-in, and the
-  slips rose from 0 to 3 and the missed bursts from 9 to 13. Confined to
-  the narrow stage it fired once in about 940 bursts and recovered the
-  quarter-cycle steps below.
+  slips rose from 0 to 3 and the missed bursts from 9 to 13 on the same 480
+  bursts. Confined to the narrow stage it fired 3 times in about 1,400
+  bursts and recovered the quarter-cycle steps below.
 * The symbol-clock edges of ±100 ppm and the carrier edges of ±0.02 cycle
   per symbol cost nothing measurable. The present loops slipped on 2 of 45
   bursts at the clock edge in each build, about their rate without it. At the Doppler-rate limit the steady

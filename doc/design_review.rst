@@ -804,12 +804,12 @@ listed in the README's known issues.
    * - P1
      - Pilot verification at half the expected sum drops 2.5 % of real K = 1,024 bursts and 1.0 % of K = 64 bursts once the pull-in from the handover frequency error is counted. The budget took 5.1e-4 and 7.7e-5 from ideal synchronization.
      - high
-     - The threshold is now a quarter of the expected sum, the wide stage pulls in over groups 1 to 4, and the budget takes the miss rate from the wide stage's pull-in over a Gaussian handover error and from its phase noise: 2.9e-4 at K = 1,024 and 6.1e-5 at K = 64. The noise tracks kept rise to 14 % and 11 %. On the model the missed bursts did not rise at K = 1,024 (9 against 10 and 10 against 19 of 480), but real bursts are still dropped at K = 64 (5 against 4 of 400 in the default build) and at the frequency edge (2 drops in 48), more than the budget says, so the rule needs a later decision or the better handover frequency of P6. The detection budget has not been redone.
+     - The threshold is now a quarter of the expected sum, the wide stage pulls in over groups 1 to 4, and the budget takes the miss rate from the wide stage's pull-in over a Gaussian handover error and from its phase noise: 2.9e-4 at K = 1,024 and 6.1e-5 at K = 64. The noise tracks kept rise to 14 % and 11 %. On the model the missed bursts did not rise at K = 1,024 (14 against 21 and 15 against 30 of 720), but real bursts are still dropped at K = 64 (5 against 4 of 400 in the default build) and at the frequency edge (2 drops in 48), more than the budget says, so the rule needs a later decision or the better handover frequency of P6. The detection budget has not been redone.
      - ``make link-budget`` and ``make link-track-paired`` (architecture document, model results). Open until the RTL.
    * - P2
      - The false-correction rate leaves out the loop's own phase error. With it the reviewer's simulation gives 8.5e-5 per K = 1,024 burst, not 9.6e-6.
      - medium
-     - The budget now convolves the residual phase error of each stage, held over the memory of the sum. In the wide stage that gave 2.7e-5 per group, so the correction now runs in the narrow stage only, from group 5, where it comes to 2.4e-5 per K = 1,024 burst (1.3e-4 if it also ran in the wide stage). On the model, with the correction from group 1, it fired in 39 of 467 detected K = 1,024 bursts and 3 slipped; from group 5 it fired once in about 940 bursts and 0 of 471 slipped in the default build.
+     - The budget now convolves the residual phase error of each stage, held over the memory of the sum. In the wide stage that gave 2.7e-5 per group, so the correction now runs in the narrow stage only, from group 5, where it comes to 2.4e-5 per K = 1,024 burst (1.3e-4 if it also ran in the wide stage). On the model, with the correction from group 1, it fired in 39 of 467 detected K = 1,024 bursts and 3 slipped; from group 5 it fired 3 times in about 1,400 bursts, and 1 of 706 detected bursts slipped in the default build.
      - ``make link-budget`` and ``make link-track-paired`` (``--correct-from 1`` for the earlier rule)
    * - P3
      - A real quarter-cycle carrier step is not corrected: the weighted pilot terms pull the loop back within about one group, and the sum reaches 3/16 cycle in only 7 % to 21 % of noisy runs, sometimes after the error has gone, which over-corrects.

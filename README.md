@@ -260,9 +260,9 @@ acquisition known issue below.
   weight next to the stability limit and an unstable timing integrator, so
   it was not taken either (architecture document, section Loops and
   slips). The pilot-anchored loops of the tracking loop budget, which exist
-  only in a copy of the front-end model (`dv/link/track.py`), slipped on 0
-  of 471 and 1 of 470 paired K = 1,024 bursts (default and lean build),
-  against 8 of 470 and 6 of 461 for the present loops
+  only in a copy of the front-end model (`dv/link/track.py`), slipped on 1
+  of 706 and 3 of 705 paired K = 1,024 bursts (default and lean build),
+  against 12 of 699 and 7 of 690 for the present loops
   (`make link-track-paired`). Those counts cannot show the target, and the
   budget expects the pull-in from the acquisition's frequency error to miss
   it. Their RTL is not written.
