@@ -1066,8 +1066,14 @@ What the model shows, on these counts:
   bursts lost fall from 34 to 21 and from 39 to 31. These counts cannot
   show the bound of 1e-4, and the budget expects the pull-in to miss it.
   Synchronization failures fall from 13 to 7 in the default build but rise
-  from 8 to 15 in the lean build, 9 of them in the third run, which is not
-  explained. At K = 64 the two versions are level within the counts.
+  from 8 to 15 in the lean build, 9 of them in the third run. Of the 9
+  failures of the new loops in that run, 6 tracked with RMS phase and
+  timing errors as small as those of the present loops, which decoded the
+  same bursts, so they look like noise failures near the threshold. One
+  slipped by a quarter cycle where the present loops failed too, one held
+  its strobe 0.46 symbol off for the whole burst, which the timing S-curve
+  does not explain, and one had a timing error of 0.12 symbol on average
+  (a side check on the model, not a make target). At K = 64 the two versions are level within the counts.
 * No job started off the first data symbol with the new loops, against 11
   and 16 with the present ones. Those jobs are what makes the lean build
   miss more bursts with the present loops (30 against 21 on the same 720
