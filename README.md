@@ -266,6 +266,13 @@ acquisition known issue below.
   (`make link-track-paired`). Those counts cannot show the target, and the
   budget expects the pull-in from the acquisition's frequency error to miss
   it. Their RTL is not written.
+- The pilot-anchored loops of the model copy have open weaknesses, each in
+  the design review's rows P1 to P7: in the lean build their
+  synchronization failures rose from 8 to 15 of 720 paired K = 1,024 bursts
+  (one burst held its strobe 0.46 symbol off throughout), pilot
+  verification still drops some real bursts at K = 64 and at the frequency
+  edge, nothing detects a timing slip, and the detection budget has not
+  been redone with pilot verification.
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
