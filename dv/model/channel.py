@@ -81,7 +81,11 @@ class Impairments:
     delay is the burst start in samples of the received stream (any real
     value). phase is the carrier phase in radians at the burst start, freq the
     carrier offset in cycles per symbol and rate its drift in cycles per
-    symbol squared, both counted from the burst start.
+    symbol squared, both counted from the burst start. clock is the relative
+    offset of the transmitter's symbol clock (1e-4 for +100 ppm), so the burst
+    waveform is taken at t·(1 + clock) and a burst of N symbols lasts
+    N/(1 + clock) symbols of the receiver. The carrier terms stay on the
+    receiver's time.
     """
 
     delay: float = 0.0
@@ -92,6 +96,7 @@ class Impairments:
     esn0_db: float = None
     doppler: float = None
     fade_taps: int = None
+    clock: float = 0.0
 
     def carrier(self, t):
         return np.exp(1j * (self.phase + 2 * np.pi * (self.freq * t + 0.5 * self.rate * t * t)))
@@ -112,7 +117,7 @@ def receive(burst, num_samples, impairments, rng, sps=gmsk.SPS, fade=None):
     """
     k = np.arange(num_samples)
     t = (k - impairments.delay) / sps
-    signal = tx.waveform(burst, t) * impairments.carrier(t) * impairments.amplitude
+    signal = tx.waveform(burst, t * (1 + impairments.clock)) * impairments.carrier(t) * impairments.amplitude
     if fade is None:
         if impairments.doppler is not None:
             fade = clarke_fading(num_samples, impairments.doppler, rng, impairments.fade_taps)
