@@ -95,8 +95,10 @@ def test_model_follows_clock_offset(ppm, fade_en):
     # Check the spilled signs and the decoded payload
     errors = int(np.sum((np.asarray(spilled.llrs) >= 0) != (b.spilled_p > 0)))
     expected = records.expected_job(spilled.header, spilled.llrs)
+    timing = frontend.parse_header(spilled.header)["timing"]
     print(f"{ppm:+d} ppm, fade {fade_en}: {errors} sign errors in {len(spilled.llrs)} LLRs, status "
-          f"{expected.status}, {expected.status_fields['iterations']} iterations")
+          f"{expected.status}, {expected.status_fields['iterations']} iterations, header timing {timing} "
+          f"(the clock alone gives {ppm * PPM * frontend.INTERP_ONE:+.0f})")
     assert errors < 0.02 * len(spilled.llrs)
     assert expected.status == records.STATUS_OK
     assert expected.payload == burst.bits_to_bytes(b.info)

@@ -148,7 +148,9 @@ whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
 for detection, verification, tracking, spilled LLRs and headers,
 `test_resets.py`, `test_reset_edges.py`, `test_axi_errors.py` and `test_decode_stop.py` for
 resets, quiesce, AXI errors and early stop, `test_link_top.py` for fading,
-range edges and Doppler rate, `test_ports.py` for every bit of the bus ports,
+range edges and Doppler rate, `test_clock_top.py` for K = 64 and K = 1,024
+bursts at a symbol-clock offset of ±100 ppm, alone and at the frequency
+edges, `test_ports.py` for every bit of the bus ports,
 `test_regmap.py` for the register header against the specification's tables,
 `test_rings.py` for full rings, busy channels and channel resets in the spill
 and the queue, `test_reprofile.py` for a commit on the cycle a burst ends,
@@ -266,6 +268,18 @@ acquisition known issue below.
   (`make link-track-paired`). Those counts cannot show the target, and the
   budget expects the pull-in from the acquisition's frequency error to miss
   it. Their RTL is not written.
+- The timing loop keeps bursts at a symbol-clock offset of ±100 ppm, but it
+  does not measure the offset. `test_clock_top.py` and `test_model_clock.py`
+  decode K = 1,024 bursts at ±100 ppm (0.24 symbol of drift) with CRC pass,
+  and the design matches the model on every spilled LLR, header and result.
+  A clock offset of 100 ppm is a timing rate of ±52 in the units of the
+  header's timing field, while the bursts of `test_model_clock.py` at Es/N0
+  10 dB end with −114 and −247 at +100 ppm and −147 and −347 at −100 ppm
+  (default and lean build). The proportional path follows the drift, and
+  the integrator carries the random walk of the slips bullet above, so the
+  timing field does not tell software the terminal's clock offset. No link
+  target draws a clock offset, so its effect on the slip and loss figures
+  was not measured, and offsets beyond ±100 ppm were not run.
 - The pilot-anchored loops of the model copy have open weaknesses, each in
   the design review's rows P1 to P7: in the lean build their
   synchronization failures rose from 8 to 15 of 720 paired K = 1,024 bursts
