@@ -55,8 +55,9 @@ compares the completion entry, the status record and the payload of every
 completion in slot order. A job that never completes, a completion that no
 job expects and a decoded job without a fetch all fail the test. The
 front-end tests (``FrontEndCase`` in ``test_frontend.py``, also used by
-``test_link_top.py`` and ``test_acquisition.py``) add a monitor that
-compares every spill write beat with the model as it is written.
+``test_link_top.py``, ``test_clock_top.py`` and ``test_acquisition.py``)
+add a monitor that compares every spill write beat with the model as it is
+written.
 
 Some errors come from the model's own outcome, not from the design: the
 model spills a burst where the test requires none, refuses none where it
