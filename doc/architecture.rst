@@ -257,16 +257,44 @@ burst level, and with F there the floor still stays 1.10 times or more
 above the largest value ahead of the next peak at every γ. A real rise of
 the background by more than 3 dB is followed with a time constant of 32,768
 samples (0.33 s) until it is within 3 dB, and at ``noise_shift`` from there.
-The slow path needs the 7 extra fraction bits of ``noise_frac``, because a
-shift of 15 on the 4 fraction bits of ``noise`` would round every step to
-0. The normal path keeps its 4 fraction bits and rounds down, so in noise
-F settles up to 2^(noise_shift − 4) LSB under L. At small input levels this
-leaves a floor in noise too, and the early-commit check at 20 to 30 dB
-relies on it. The same offset costs weak inputs detections. At Es/N0 0.8 dB
-the floor at the commit is 0.28 for a burst of 24 LSB against 0.19 at the
-nominal 512 LSB, and 8 of 64 such bursts are not committed against 1
-(``make link-level``). Several strong bursts in a row that are not received raise F further,
-as a rise of the background would.
+Both paths average on the 23-bit accumulator of ``noise`` and its 7 extra
+fraction bits ``noise_frac``, because the 4 fraction bits of ``noise`` alone
+would round every step of the slow path to 0 and leave F up to
+2^(noise_shift − 4) LSB under L in noise. On the wide accumulator F settles
+at most 2^(noise_shift − 11) LSB low (1/8 LSB at the reset shift), so the
+ratio F/L, and with it the strong-signal floor, is the same at every input
+level. The earlier rule averaged on ``noise`` alone. Its offset of up to
+16 LSB was a large share of the noise at small input levels, so the floor
+at the commit rose from 0.19 at 512 LSB to 0.28 at 24 LSB at Es/N0 0.8 dB
+and 8 of 64 such bursts were not committed against 1. Several strong bursts
+in a row that are not received raise F further, as a rise of the background
+would.
+
+Without that offset, the strong-signal floor in noise is close to 0 at every
+level, so a noise crossing of ``ACQ_THR`` just ahead of a strong burst is
+held for 12 samples and committed before the burst's own peak, which comes
+about 63 samples after the burst starts. The old offset hid this case at
+512 LSB and Es/N0 of 20 to 30 dB, where the noise is only 10 to 20 LSB and
+F sat far under L. A candidate therefore records whether it was captured
+in quiet, with L² ≤ 2·F² (``cand_quiet``), and at the end of its hold a
+quiet candidate is dropped instead of committed when the level as read is
+above 2·F. Search then goes on and captures the burst's own peak. A
+candidate at the real peak of a burst is never dropped. L has followed the
+preamble for 63 samples by then, so it rises by at most 5 % over the hold,
+and a candidate captured with L ≤ 1.41·F still has L ≤ 1.49·F at its end.
+A noise candidate ahead of a burst 20 dB or more above the noise is dropped
+once the burst has been in the history for about 5 samples, which covers
+candidates captured up to 7 samples ahead of the burst.
+
+A noise crossing earlier than that commits before the burst arrives, as a
+false commit of the detection budget, and the rule cannot tell it from a
+burst. With the offset gone such commits come back at small input levels at
+the crossing rate of the budget. On pure noise of 16 LSB per component the
+model committed 2 times in 240,000 samples with the wide accumulator and
+never with the earlier rule. The early-commit check of ``make
+link-acq-early`` counts a commit in the 64 samples ahead of a burst as
+early, so over its 1,000 clean starts about 0.5 such commits are expected
+per run. It found none on its fixed seed.
 
 Behind a received burst the level estimate restarts from F at the clean
 start and is held for the first seven samples, which cover the rest of the
@@ -289,6 +317,101 @@ patterns that far apart. Because the sum is coherent with the phase that
 fol_acq found on the preamble, the complement of a lead pattern is refused
 as well, except in the default build at LEAD_LEN = 24, where fol_fade's
 lead estimate takes the sign from the last lead symbols.
+
+Burst gain
+~~~~~~~~~~
+
+The stages behind fol_acq work in absolute units. fol_mf enters each
+interpolant into its history in steps of 256 (64 input LSB at unit gain),
+fol_fade premultiplies by a gain estimate that grows with the input, and
+fol_fade's and fol_mf's saturations sit at fixed values. fol_sync therefore
+scales every burst in its derotator by a gain G taken from the level
+estimate L that fol_acq writes at detection. L stays in the record's common
+part until the burst ends, so fol_sync computes G again in every slot and no
+record bit is added.
+
+With L' = max(L, 16), p the position of the leading one of L' (4 to 10) and
+f the three bits under it, the gain is G = T(f)·2^e/128 with e = 8 − p and
+T(f) = round(3712/(17 + 2f)), which gives
+
+.. list-table::
+   :header-rows: 1
+
+   * - f
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - T(f)
+     - 218
+     - 195
+     - 177
+     - 161
+     - 148
+     - 137
+     - 128
+     - 120
+
+T(f) is 464 divided by the centre of the eighth of an octave that f selects,
+so G·L stays between 436 and 480 for every L from 16 to 2,047, within
+−0.54 and +0.29 dB of 464. A level of 464 is what L reads for a burst of
+512 LSB at Es/N0 0.8 dB (465 on average in the model), the operating point
+of the detection budget. Bursts at the nominal level there get T = 128 and
+e = 0, the arithmetic of a design without the gain. L measures signal and
+noise together, as it must for the saturations and the window. At higher SNR
+the same G·L leaves more of it to the signal, and a noise-free burst
+reaches about 1.6 times the nominal interpolant level (L is 291 for 512 LSB
+at 30 dB). The history of the default build then clips, as it did at
+1,024 LSB without the gain, where every burst at 10 dB decoded. Below
+L = 16 the gain stays at its largest value, 27.25. Over the input range of
+the interface specification e runs from 4 (32 LSB at high SNR, L about 17)
+to −1 (1,024 LSB at 0.8 dB, L about 890).
+
+The gain multiplies the sine and cosine of the NCO before the derotation
+products, ``c' = (COS·T + 64) >> 7``, and the sum of products is rounded and
+shifted by 16 − e instead of 16. It is applied ahead of the 10-bit rounding
+of the derotated sample, so a weak burst gains resolution from the 16-bit
+products and not just a shifted copy of its coarse samples. fol_sync finds
+the leading one and looks up T in cycle 0 from the slot input, scales the
+sine and cosine with two 15 × 8 multipliers in a new cycle 2, forms the
+four products in cycle 3 and rounds, shifts by one of seven amounts and
+saturates in cycle 4. The Farrow stages move one cycle later, so the output
+token is final from cycle 13 of 20. No divider is involved, because T is a
+constant table over the mantissa of L.
+
+The resolution comes from the loops and the window. fol_mf divides its
+carrier and timing error terms by amp, its running mean of the symbol
+amplitude, so to first order their slope does not depend on the level. The
+level still enters through the rounding of the 5-bit history, whose step is
+a fixed 256 and not a fixed share of the signal. In a noise-free check on
+the model (16 bursts, lean build, ideal interpolants turned by 0.02 cycle)
+the mean carrier term took values from 17 to 27 against 20.5 between 0.25
+and 2 times the nominal level, with no trend but with that spread. A gain
+in powers of two would leave each burst anywhere in a factor of two of the
+nominal level, and a factor of four behind fol_fade, so the detectors would
+see a different rounding pattern of the error terms on every burst. With
+eight steps per octave the level that fol_fade and fol_mf see spreads by a
+factor of 1.10 (1.21 behind fol_fade), and the loop gain by at most as
+much. The loop design tolerates that. Natural frequency and damping follow
+the square root of the loop gain and move by at most 5 % (10 % behind
+fol_fade), against
+the factor of two of one narrowing step of the carrier loop, and the phase
+gain per update of the first stage (2^-4 at ``carrier_kp`` = 4) stays a
+factor of four under the stability limit of about 0.255 that the loop delay
+sets (section Loops and slips). A finer table would gain little, because L
+itself is an average over about 32 samples and spreads by a few per cent
+from burst to burst at low SNR.
+
+fol_acq, the 2-bit history and the strong-signal floor already work on
+ratios, so the gain is applied only behind them. The float twin has no
+derotator and no level, so it is unchanged. The ideal-synchronization path
+of the link scripts feeds fol_mf with four times the input times G, for the
+L that acquisition settles on, which it takes as the mean of
+(|I| + |Q|)/2 over the 64 preamble samples.
 
 Loops and slips
 ~~~~~~~~~~~~~~~

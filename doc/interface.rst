@@ -57,6 +57,25 @@ The block has two build parameters. ``FADE_EN`` (default 1) includes fade
 compensation, and ``MAXSTAR_EN`` (default 1) includes the max* correction
 table. The lean build sets both to 0. ``FEATURE`` reports which are present.
 
+Input level
+-----------
+
+Every link figure of this document and of the README holds for bursts whose
+complex-envelope amplitude at the stream port lies between 32 and 1,024 LSB
+of the 12-bit samples, that is −36 to −6 dBFS with 2,048 LSB as full scale.
+The nominal level is 512 LSB (−12 dBFS). Inside this range a burst is
+received as well as the same burst at the nominal level, because fol_sync
+scales every burst by a gain from the level estimate that fol_acq takes at
+detection (section Synchronization, sample by sample). Acquisition works on
+ratios and needs no gain. No register depends on the input level.
+
+The gain is not reported in the job header or the status record. The level
+estimate stays in the ``level`` field of the channel's record from detection
+to the end of the burst, so the gain of a burst in flight can be found from
+its record. Outside the range the block still works, but no figure is given.
+Above it, noise peaks reach the full scale of the samples at low SNR. Below
+it, the gain stops at its largest value of 27.25 for level estimates under 16.
+
 Reset, quiesce and idle
 -----------------------
 

@@ -100,8 +100,9 @@ channel is in search mode. At detection it also clears ``sym_cnt``,
 ``err_carrier``, ``err_timing``, ``err_valid`` and ``vfy``, and writes the
 whole view once, when it switches the channel to the track view. In search
 mode ``noise`` holds the noise floor level F, unsigned with 4 fraction bits
-(12 integer bits), and ``level`` the level estimate L. fol_sync reads and
-writes the sync slice (the top 160 bits of the track view) and reads
+(12 integer bits), and ``level`` the level estimate L. Both keep their
+values from detection to the end of the burst. fol_sync reads and writes the
+sync slice (the top 160 bits of the track view) and reads ``level``,
 ``err_carrier``, ``err_timing`` and ``err_valid``.
 
 The search view is laid out as follows (view bits, 415 is the top bit of the
@@ -156,8 +157,11 @@ view). Metric fields are 16-bit unsigned.
    * - noise_frac
      - 12:6
      - extra fraction bits of the floor level
+   * - cand_quiet
+     - 5
+     - the candidate was captured with no burst in sight
    * - reserved
-     - 5:0
+     - 4:0
      - 0
 
 Each hist entry holds bit 3 I sign, bit 2 I magnitude, bit 1 Q sign and
@@ -309,8 +313,13 @@ neighbours of ±3 in the frequency estimate. The squared correlation
 coefficient of the best hypothesis is about 2048·M/X, at most 1.
 
 **5. Candidate aging and commit.** If a candidate was held as read, its age
-becomes ``a = cand_age + 1``. If a = 1, ``cand_plus = M``. If a = 12, the
-candidate is committed (see Detection) and steps 6 and 7 are not run.
+becomes ``a = cand_age + 1``. If a = 1, ``cand_plus = M``. If a = 12 and
+either cand_quiet is 0 or ``level`` as read (the restarted value after a
+clean start) is at most 2·F, with F = ``noise >> 4`` as read, the candidate
+is committed (see Detection) and steps 6 and 7 are not run. If a = 12,
+cand_quiet is 1 and ``level`` as read is above 2·F, the candidate is dropped
+(cand_valid = 0) and step 6 runs as if no candidate were held. Step 7 still
+counts the candidate as held as read.
 
 **6. Threshold and capture.** With F = ``noise >> 4`` as read, the sample
 crosses the threshold when warm' is 1, fill' is 65 or more, and both
@@ -329,26 +338,23 @@ never crosses, so that every candidate has a real cand_minus.
 A crossing sample becomes the candidate when no candidate is held or when M
 is greater than cand_metric. Capture sets cand_valid = 1, cand_age = 0,
 cand_metric = M, cand_minus = prev_metric as read, cand_plus = 0,
-cand_h = h* + 3, cand_lo = M_(h*−1), cand_hi = M_(h*+1) and cand_v = Vq of
-h*. A held candidate that is not replaced keeps its fields with
+cand_h = h* + 3, cand_lo = M_(h*−1), cand_hi = M_(h*+1), cand_v = Vq of
+h* and cand_quiet = 1 if ``L² <= 2·F²``, else 0. A held candidate that is
+not replaced keeps its fields with
 cand_age = a and the cand_plus of step 5. When no candidate is held after
 this step, cand_valid is 0 and the other candidate fields keep the values
 read.
 
 **7. Floor level and previous metric.** When no candidate was held as read,
 and either warm was 0 as read or fill' = 128, the floor level follows the
-level estimate. With F = ``noise >> 4`` as read, a burst is in sight when
-warm was 1 as read and ``L² > 2·F²``. The floor level then rises slowly on
-an accumulator ``Nx = noise·128 + noise_frac`` with
+level estimate on the accumulator ``Nx = noise·128 + noise_frac``:
 
-``Nx' = Nx + ((2048·L − Nx) >> 15)``, ``noise = Nx' >> 7``,
+``Nx' = Nx + ((2048·L − Nx) >> k)``, ``noise = Nx' >> 7``,
 ``noise_frac = Nx' mod 128``.
 
-Otherwise ``noise_frac`` keeps its value and
-
-``noise = noise + ((16·L − noise) >> k)``,
-
-with ``k = noise_shift`` once warm' is 1 and
+With F = ``noise >> 4`` as read, a burst is in sight when warm was 1 as read
+and ``L² > 2·F²``. Then k = 15, so the floor level rises slowly. Otherwise
+``k = noise_shift`` once warm' is 1 and
 ``k = min(noise_shift, floor(log2(fill')))`` while it is 0.
 
 Then ``prev_metric = M`` (0 when step 3 did not run).
@@ -565,16 +571,45 @@ The reset value of 64 allows 2·64·2^-32 cycle per symbol². A drift above R
 is still followed by the second-order part of the loop, with a phase lag of
 about drift/2^(1 − ki) cycle.
 
-**2. Derotation.** With ``idx = phase[23:16]``, ``c = COS(idx)`` and
-``s = SIN(idx)``, where ``COS(i) = round(16383·cos(2πi/256))`` and
+**2. Derotation and gain.** The burst's gain comes from L = ``level``. With
+L' = max(L, 16), p the bit position of the leading one of L' (4 to 10) and
+f = bits p − 1 to p − 3 of L', the gain is T(f)·2^e/128 with e = 8 − p and
+T(f) = round(3712/(17 + 2f)):
+
+.. list-table::
+   :header-rows: 1
+
+   * - f
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - T(f)
+     - 218
+     - 195
+     - 177
+     - 161
+     - 148
+     - 137
+     - 128
+     - 120
+
+With ``idx = phase[23:16]``, ``COS(i) = round(16383·cos(2πi/256))`` and
 ``SIN(i) = round(16383·sin(2πi/256))`` (no value of either is within 0.001
-of a rounding tie),
+of a rounding tie), ``c = (COS(idx)·T(f) + 64) >> 7``,
+``s = (SIN(idx)·T(f) + 64) >> 7`` and r = 16 − e,
 
-``d_re = sat_10((x_I·c + x_Q·s + 2^15) >> 16)``,
-``d_im = sat_10((x_Q·c − x_I·s + 2^15) >> 16)``.
+``d_re = sat_10((x_I·c + x_Q·s + 2^(r−1)) >> r)``,
+``d_im = sat_10((x_Q·c − x_I·s + 2^(r−1)) >> r)``.
 
-The derotated sample is about a quarter of the input. A component above
-about 1,440 in magnitude saturates.
+G·L lies between 436 and 480 for every L, so the derotated sample has about
+the same level for every burst. A burst at 512 LSB and Es/N0 0.8 dB has L
+near 464 and gets T = 128 and e = 0, which leaves the derotated sample at a
+quarter of the input.
 
 **3. Interpolation.** The window is s0 = h3, s1 = h2, s2 = h1 and s3 = d,
 oldest first. With ONE = 2^19 and ``step = ONE + trate``, interpolants are
@@ -622,8 +657,8 @@ Interface to fol_mf
    * - Item
      - Meaning
    * - ``interp[k]``
-     - derotated, interpolated sample (``iq_t``), about 4 times the input
-       scale (1 LSB = 1/4 of an input LSB at unit NCO gain)
+     - derotated, interpolated sample (``iq_t``), 4·G times the input scale
+       at unit NCO gain, with G the burst's gain
    * - ``interp_strobe[k]``
      - interp[k] is at an integer t, the h0 peak of symbol t − 2
    * - ``err_carrier``
@@ -663,9 +698,9 @@ from the record. The output token is final from cycle 19.
 is read, so that a commit can never find the copy free
 after a channel has taken it. ``o_evt_detect`` is asserted in cycle 18.
 
-fol_sync updates the loops in cycles 0 and 1, derotates with four
-multipliers in cycles 2 and 3 and runs the Horner steps of the two
-interpolants on one multiplier per component in cycles 5 to 10. Its output
-token is final from cycle 12.
+fol_sync updates the loops and finds the gain in cycles 0 and 1, scales
+the sine and cosine in cycle 2, derotates with four multipliers in cycles 3
+and 4 and runs the Horner steps of the two interpolants on one multiplier
+per component in cycles 6 to 11. Its output token is final from cycle 13.
 
 Neither unit keeps any per-channel state between slots.

@@ -122,9 +122,11 @@ defines:
 - interpolants alternate between symbol instants and half-symbol instants;
 - ``interp[0]`` is earlier than ``interp[1]``;
 - the first strobe after detection is the peak of lead symbol 3;
-- the noise-free magnitude of an interpolant is about 2,048 at an input
-  level of 512. The scaling below is chosen for that level. At about twice
-  that level the matched-filter history starts to saturate.
+- fol_sync's gain brings every burst to about the same level. The
+  noise-free magnitude of an interpolant is about 2,048 for a burst at
+  Es/N0 0.8 dB and rises to about 3,300 at high SNR, where less of the
+  level estimate is noise. The scaling below is chosen for 2,048. At about
+  twice that level the matched-filter history starts to saturate.
 
 fol_mf writes the error terms that fol_sync reads, in the units of the
 fol_sync section (2^-10 cycle and 2^-10 symbol).
@@ -362,7 +364,7 @@ outputs to 0.
 and w(k) the k-th before it. The record keeps the 15 newest entries between
 slots, and the idle slice (all 0) is an empty history. The entries have
 5-bit parts because the matched-filter slice of the record holds 15 of them
-in 150 bits. A signal at the nominal level gives entries of about 8. Interpolants are
+in 150 bits. A signal at an interpolant level of 2,048 gives entries of about 8. Interpolants are
 entered in order, and the filter output is formed right after the strobed
 interpolant is entered, before a later interpolant of the same slot.
 
@@ -380,8 +382,8 @@ The default table is c(k) = round(2047·h0(k/2 − 4)/h0(0)) for k = 0 to 15,
 with h0 the Laurent main pulse for BT 0.3 and L = 3 centred on its peak
 (section 3.1.1 of the thesis), which gives 0, 0, 0, 0, 0, 72, 598, 1586,
 2047, 1586, 598, 72, 0, 0, 0, 0 to within a unit or two. The model generates
-the exact table. A symbol without noise then gives d·y of about 70 at the
-nominal level, varying by about 10% with the neighbouring symbols.
+the exact table. A symbol without noise then gives d·y of about 70 at an
+interpolant level of 2,048, varying by about 10% with the neighbouring symbols.
 
 **Output schedule.** Lead-mode strobes u = 0 to 5 only fill the window.
 Every later strobe produces y and Q for its output symbol, and k below
