@@ -138,9 +138,10 @@ def ideal_samples(bst, esn0_db, rng):
 def ideal_fixed_job(cfg, profile, i_val, q_val):
     """Spilled burst of fol_mf fed with ideally synchronized interpolants.
 
-    Ideal means the true timing, carrier phase and frequency and unit gain.
-    Every interpolant lies on the burst's own half-symbol grid, at the level
-    fol_sync gives at unit NCO gain (four times the input sample). The
+    Ideal means the true timing, carrier phase and frequency at unit NCO
+    gain. Every interpolant lies on the burst's own half-symbol grid, at four
+    times the input sample times the gain of fol_sync for the level that
+    acquisition settles on over the preamble (frontend.preamble_level). The
     interpolants start in lead mode half a symbol ahead of the first strobe
     after detection, at t = 37, and fol_fade is left out.
     """
@@ -148,9 +149,11 @@ def ideal_fixed_job(cfg, profile, i_val, q_val):
     common.update(mode=frontend.MODE_LEAD, hold=1)
     record = frontend.make_rec(common, 0)
     spill = frontend.Spill(ring_size_pages=16)
+    table, exponent = frontend.sync_gain(frontend.preamble_level(i_val, q_val))
     first = mf_batch.IDEAL_FIRST
     for m in range(first, len(i_val)):
-        value = (max(-32768, min(32767, 4 * int(i_val[m]))), max(-32768, min(32767, 4 * int(q_val[m]))))
+        value = tuple(max(-32768, min(32767, frontend.ideal_interp(int(part[m]), table, exponent)))
+                      for part in (i_val, q_val))
         tok = frontend.Token(valid=1, ch=0, rec=record, interp_cnt=1, interp_strobe=int(m % 2 == 0),
                              interp=[value, (0, 0)])
         tok = frontend.mf_step(tok, cfg)

@@ -6,16 +6,22 @@ import sys
 import time
 
 import numpy as np
+from scipy import stats
 
 import acq_paired
 import common
 from common import burst, channel, frontend
 
-# The interface specification chooses its scaling for this amplitude and gives no range around it
+# Nominal level and input range of the interface specification
 NOMINAL = 512.0
+INPUT_RANGE = (32.0, 1024.0)
 
-AMPLITUDES = (24, 32, 48, 70, 100, 150, 250, 512, 1024)
+# Half-octave steps over the input range
+AMPLITUDES = (32, 45, 64, 91, 128, 181, 256, 362, 512, 724, 1024)
 MISS_LIMIT = 0.01
+
+# Family-wise significance of the paired comparisons with the nominal level
+FAMILY_ALPHA = 0.05
 
 # Eb/N0 at BER 1e-4 with ideal synchronization (make link-fixed), by K and build
 IDEAL_EBN0 = {(64, "default"): 7.30, (64, "lean"): 7.31, (1024, "default"): 3.98, (1024, "lean"): 4.04}
@@ -27,13 +33,15 @@ def full_scale_db(amplitude):
 
 
 def stage_levels(run, peak):
-    """Strong-signal floor at the commit and the median levels of the tracked interpolants."""
-    floor = None
+    """Strong-signal floor and gain at the commit and the median levels of the tracked interpolants."""
+    floor = gain = None
     for n in run.detects:
         if abs(n - frontend.ACQ_HOLD - peak) < 8:
             common_part = frontend.rec_common(run.trace[n]["acq"].rec)
             level, noise = common_part["level"], common_part["noise"] >> 4
             floor = frontend.ACQ_STRONG / 32 * max(1 - noise * noise / (level * level), 0) if level else 0.0
+            table, exponent = frontend.sync_gain(level)
+            gain = table * 2.0 ** exponent / 128
             break
 
     # Take the strobed interpolants of track mode, after fol_sync and after fol_fade
@@ -48,8 +56,8 @@ def stage_levels(run, peak):
             weighted.append(np.hypot(*stages["fade"].interp[k]))
             zeros.append(all(-128 <= part < 128 for part in stages["fade"].interp[k]))
     if not synced:
-        return floor, None, None, None
-    return floor, float(np.median(synced)), float(np.median(weighted)), float(np.mean(zeros))
+        return floor, None, None, None, gain
+    return floor, float(np.median(synced)), float(np.median(weighted)), float(np.mean(zeros)), gain
 
 
 def burst_task(task):
@@ -60,7 +68,7 @@ def burst_task(task):
     table = common.maxstar_table() if task["build"] == "default" else None
     rate_max = 2.0 * min(cfg.doppler_rate_max, 2047) / 2 ** 32
     tally = {amplitude: dict(bursts=0, received=0, no_commit=0, refused=0, failed=0, bit_errors=0,
-                             bits=0, false_jobs=0, stages=[]) for amplitude in task["amplitudes"]}
+                             bits=0, false_jobs=0, stages=[], outcomes=[]) for amplitude in task["amplitudes"]}
     for _ in range(task["count"]):
         bst = burst.random_burst(rng, profile)
         impairments = channel.random_impairments(rng, max_freq=task["max_freq"], max_rate=rate_max,
@@ -89,12 +97,14 @@ def burst_task(task):
                 commits = [n for n in run.detects if abs(n - frontend.ACQ_HOLD - peak) < 8]
                 counts["refused" if commits else "no_commit"] += 1
                 counts["bit_errors"] += profile.k
+                counts["outcomes"].append(False)
                 continue
             decided = common.decode_fixed(profile, own[:1], table)[0]
             errors = int(np.count_nonzero(decided != bst.info))
             counts["bit_errors"] += errors
             counts["received" if errors == 0 else "failed"] += 1
-    return task["build"], task["esn0"], tally
+            counts["outcomes"].append(errors == 0)
+    return task["build"], task["esn0"], task["seed"], tally
 
 
 def stage_line(stages):
@@ -102,8 +112,21 @@ def stage_line(stages):
     def median(index, scale=1.0):
         values = [row[index] * scale for row in stages if row[index] is not None]
         return f"{np.median(values):.3g}" if values else "none"
-    return (f"strong-signal floor at the commit {median(0)}, tracked interpolant {median(1)}, after fol_fade "
-            f"{median(2)}, matched-filter entries at 0 {median(3, 100)}%")
+    return (f"gain {median(4)}, strong-signal floor at the commit {median(0)}, tracked interpolant {median(1)}, "
+            f"after fol_fade {median(2)}, matched-filter entries at 0 {median(3, 100)}%")
+
+
+def paired_test(nominal, other):
+    """One-sided exact McNemar test that a level receives fewer of the same bursts than the nominal level.
+
+    Returns the bursts received only at the nominal level, only at the other
+    level, and the p-value of the first count given the discordant pairs.
+    """
+    lost = sum(1 for a, b in zip(nominal, other) if a and not b)
+    gained = sum(1 for a, b in zip(nominal, other) if b and not a)
+    if lost + gained == 0:
+        return lost, gained, 1.0
+    return lost, gained, float(stats.binomtest(lost, lost + gained, 0.5, alternative="greater").pvalue)
 
 
 def judged(amplitude, args):
@@ -116,15 +139,15 @@ def main():
     parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
     parser.add_argument("--build", choices=["default", "lean", "both"], default="both")
     parser.add_argument("--k", type=int, default=64, help="information bits per burst")
-    parser.add_argument("--bursts", type=int, default=64, help="bursts per Es/N0 and build")
+    parser.add_argument("--bursts", type=int, default=128, help="bursts per Es/N0 and build")
     parser.add_argument("--chunk", type=int, default=8, help="bursts per worker task")
     parser.add_argument("--esn0", type=float, nargs="+", default=[10.0, 0.8], help="Es/N0 points in dB")
     parser.add_argument("--operating-point", action="store_true",
                         help="use the K = 1,024 operating point of each build instead of --esn0")
     parser.add_argument("--amplitudes", type=float, nargs="+", default=list(AMPLITUDES),
                         help="signal amplitudes in LSB of the 12-bit samples")
-    parser.add_argument("--range", type=float, nargs=2, default=(NOMINAL, NOMINAL), metavar=("LOW", "HIGH"),
-                        help="amplitudes judged against the targets")
+    parser.add_argument("--range", type=float, nargs=2, default=INPUT_RANGE, metavar=("LOW", "HIGH"),
+                        help="amplitudes judged against the nominal level and the targets")
     parser.add_argument("--max-freq", type=float, default=0.0, help="largest carrier offset in cycles per symbol")
     parser.add_argument("--gain", type=int, default=1,
                         help="integer gain on the 12-bit samples, a gain ahead of the block that adds no resolution")
@@ -142,8 +165,9 @@ def main():
           f"symbol, gain {args.gain}, jobs {args.jobs}", flush=True)
     if config:
         print(f"changes: {args.set}", flush=True)
-    print(f"judged amplitudes {args.range[0]:g} to {args.range[1]:g} LSB. The interface specification states the "
-          f"nominal level of {NOMINAL:g} LSB ({full_scale_db(NOMINAL):.1f} dBFS) and no range", flush=True)
+    print(f"judged amplitudes {args.range[0]:g} to {args.range[1]:g} LSB ({full_scale_db(args.range[0]):.1f} to "
+          f"{full_scale_db(args.range[1]):.1f} dBFS) against the nominal {NOMINAL:g} LSB on the same bursts and noise",
+          flush=True)
 
     # Split every point into tasks with their own seeds, the same for every amplitude and build
     chunks = -(-args.bursts // args.chunk)
@@ -154,7 +178,7 @@ def main():
     started = time.time()
     totals = {}
     with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
-        for done, (build, esn0, tally) in enumerate(pool.imap_unordered(burst_task, tasks), 1):
+        for done, (build, esn0, _, tally) in enumerate(pool.imap_unordered(burst_task, tasks), 1):
             for amplitude, counts in tally.items():
                 total = totals.setdefault((build, esn0, amplitude), {})
                 for key, value in counts.items():
@@ -162,32 +186,56 @@ def main():
             if done % 8 == 0 or done == len(tasks):
                 print(f"  {done} of {len(tasks)} tasks, {time.time() - started:.0f} s", flush=True)
 
+    # Compare every judged amplitude with the nominal level on the same bursts, Bonferroni over all comparisons
+    nominal_present = NOMINAL in args.amplitudes
+    others = [a for a in args.amplitudes if judged(a, args) and a != NOMINAL]
+    comparisons = len(others) * sum(len(points[build]) for build in builds)
+    alpha = FAMILY_ALPHA / max(comparisons, 1)
+    print(f"test: one-sided exact McNemar test on the bursts received (decoded without a bit error) at an amplitude "
+          f"and at {NOMINAL:g} LSB, a miss where p < {FAMILY_ALPHA} / {comparisons} = {alpha:.2e}", flush=True)
+    if others and not nominal_present:
+        print(f"MISS the nominal amplitude {NOMINAL:g} LSB is not in the run, so nothing can be compared", flush=True)
+        return 1
+
     # Report each point and judge the amplitudes in range
     failures = []
     for build in builds:
         for esn0 in points[build]:
             ebn0 = esn0 - 10 * np.log10(args.k / common.burst_symbols(profile))
-            ber_judged = ebn0 >= IDEAL_EBN0.get((args.k, build), np.inf) + SYNC_LOSS
+            target_judged = ebn0 >= IDEAL_EBN0.get((args.k, build), np.inf) + SYNC_LOSS
             print(f"{build} build, Es/N0 {esn0:.2f} dB (Eb/N0 {ebn0:.2f} dB):", flush=True)
             for amplitude in args.amplitudes:
                 c = totals[(build, esn0, amplitude)]
                 missed = c["no_commit"] + c["refused"]
                 ber = c["bit_errors"] / c["bits"]
-                line = (f"  amplitude {amplitude:6g} LSB ({full_scale_db(amplitude):6.1f} dBFS): received "
+                line = (f"amplitude {amplitude:6g} LSB ({full_scale_db(amplitude):6.1f} dBFS): received "
                         f"{c['received']:4d} of {c['bursts']} ({100 * c['received'] / c['bursts']:5.1f}%), missed "
                         f"{missed} ({c['no_commit']} no commit, {c['refused']} refused), failed decoding "
                         f"{c['failed']}, BER {ber:.2e}, false jobs {c['false_jobs']}")
                 verdict = "----"
+                reasons = []
                 if judged(amplitude, args):
-                    met = missed <= MISS_LIMIT * c["bursts"] and (not ber_judged or ber <= common.BER_TARGET)
-                    verdict = "PASS" if met else "MISS"
-                    if not met:
-                        failures.append(f"{build} build, Es/N0 {esn0:.2f} dB, amplitude {amplitude:g} LSB")
-                print(f"  {verdict} {line.strip()}", flush=True)
+                    if amplitude != NOMINAL:
+                        lost, gained, p_value = paired_test(totals[(build, esn0, NOMINAL)]["outcomes"], c["outcomes"])
+                        line += f", against {NOMINAL:g} LSB lost {lost} gained {gained} p = {p_value:.2e}"
+                        if p_value < alpha:
+                            reasons.append("fewer received than at the nominal level")
+                    if target_judged and missed > MISS_LIMIT * c["bursts"]:
+                        reasons.append("missed bursts above 1 %")
+                    if target_judged and ber > common.BER_TARGET:
+                        reasons.append("BER above 1e-4")
+                    verdict = "MISS" if reasons else "PASS"
+                    if reasons:
+                        failures.append(f"{build} build, Es/N0 {esn0:.2f} dB, amplitude {amplitude:g} LSB: "
+                                        f"{', '.join(reasons)}")
+                print(f"  {verdict} {line}", flush=True)
                 print(f"       {stage_line(c['stages'])}", flush=True)
-            targets = "missed bursts at most 1 %" + (", BER at most 1e-4 (Eb/N0 at least 0.5 dB above ideal "
-                                                     "synchronization)" if ber_judged else "")
-            print(f"  targets at judged amplitudes: {targets}", flush=True)
+            if target_judged:
+                print("  targets at judged amplitudes: missed bursts at most 1 % and BER at most 1e-4, since Eb/N0 "
+                      "is at least 0.5 dB above ideal synchronization", flush=True)
+            else:
+                print("  Eb/N0 is less than 0.5 dB above ideal synchronization, so only the paired test is judged",
+                      flush=True)
     print(f"link-level: wall time {time.time() - started:.0f} s", flush=True)
     for failure in failures:
         print(f"  MISS {failure}", flush=True)

@@ -51,7 +51,8 @@ SEARCH_VIEW = Layout(VIEW_W, [
     ("cand_v_re", 40, 27, True),
     ("cand_v_im", 26, 13, True),
     ("noise_frac", 12, 6, False),
-    ("reserved", 5, 0, False),
+    ("cand_quiet", 5, 5, False),
+    ("reserved", 4, 0, False),
 ])
 
 SYNC_BASE = 256
@@ -73,6 +74,12 @@ CORDIC_TABLE = [8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1]
 COS_TABLE = [int(np.floor(16383 * np.cos(2 * np.pi * i / 256) + 0.5)) for i in range(256)]
 SIN_TABLE = [int(np.floor(16383 * np.sin(2 * np.pi * i / 256) + 0.5)) for i in range(256)]
 INTERP_ONE = 1 << 19
+
+# Per-burst gain T * 2^e / 128 by the three bits under the leading one of the
+# level estimate, T = round(3712 / (17 + 2f)), unity for L = 448 to 479
+GAIN_TABLE = [218, 195, 177, 161, 148, 137, 128, 120]
+GAIN_LEVEL_MIN = 16
+GAIN_UNITY_MSB = 8
 
 
 # ---------------------------------------------------------------------------
@@ -483,6 +490,7 @@ def acq_step(tok, cfg):
     # Quantize to two bits
     x_re, x_im = tok.sample
     level = common["level"]
+    level_as_read = level
     mag_re, mag_im = min(abs(x_re), 2047), min(abs(x_im), 2047)
     code = ((x_re < 0) << 3) | ((mag_re >= level) << 2) | ((x_im < 0) << 1) | (mag_im >= level)
 
@@ -524,7 +532,14 @@ def acq_step(tok, cfg):
             if age == 1:
                 sv["cand_plus"] = metric
             if age == ACQ_HOLD:
-                return _commit(tok, cfg, common, sv, extra)
+                # Drop a candidate captured in quiet once a burst has come
+                # into sight, because its own peak is still to come
+                if sv["cand_quiet"] and level_as_read > 2 * (common["noise"] >> 4):
+                    sv["cand_valid"] = 0
+                    held = False
+                    extra["dropped"] = True
+                else:
+                    return _commit(tok, cfg, common, sv, extra)
 
         # Compare with the threshold and the strong-signal floor
         floor = common["noise"] >> 4
@@ -534,23 +549,24 @@ def acq_step(tok, cfg):
             v_re, v_im = bank[hyp]
             sv.update(cand_valid=1, cand_age=0, cand_metric=metric, cand_minus=sv["prev_metric"], cand_plus=0,
                       cand_h=hyp + ACQ_HYP_MAX, cand_lo=metrics[hyp - 1], cand_hi=metrics[hyp + 1],
-                      cand_v_re=v_re, cand_v_im=v_im)
+                      cand_v_re=v_re, cand_v_im=v_im,
+                      cand_quiet=int(level * level <= 2 * floor * floor))
             extra["captured"] = True
 
     # Track the noise floor while no candidate is held. After a clean start
     # out of a burst, wait for fill' = 128, since the history may hold the
     # next preamble before then.
     if not held_as_read and (fill == 128 or not warm_as_read):
+        # Average on the wide accumulator, since the four fraction bits of
+        # noise alone would leave the floor up to 2^(shift - 4) LSB low
         if burst_in_sight(warm_as_read, level, common["noise"] >> 4):
-            # Rise slowly on the wider accumulator, since a shift of 15 on
-            # the four fraction bits of noise would round every step to 0
-            nx = (common["noise"] << ACQ_NOISE_FRAC) + sv["noise_frac"]
-            nx = nx + ((((16 * level) << ACQ_NOISE_FRAC) - nx) >> ACQ_SLOW_SHIFT)
-            common["noise"] = nx >> ACQ_NOISE_FRAC
-            sv["noise_frac"] = nx % (1 << ACQ_NOISE_FRAC)
+            shift = ACQ_SLOW_SHIFT
         else:
             shift = floor_shift(cfg.noise_shift, fill, warm)
-            common["noise"] = common["noise"] + ((16 * level - common["noise"]) >> shift)
+        nx = (common["noise"] << ACQ_NOISE_FRAC) + sv["noise_frac"]
+        nx = nx + ((((16 * level) << ACQ_NOISE_FRAC) - nx) >> shift)
+        common["noise"] = nx >> ACQ_NOISE_FRAC
+        sv["noise_frac"] = nx % (1 << ACQ_NOISE_FRAC)
     sv["prev_metric"] = metric
 
     return replace(tok, rec=make_rec(common, SEARCH_VIEW.pack(sv)), extra=extra)
@@ -588,6 +604,25 @@ def farrow(s0, s1, s2, s3, mu):
     return sat(16 * s1 + ((v1 * mu * 2731 + (1 << 19)) >> 20), 16)
 
 
+def sync_gain(level):
+    """(T, e) of the gain T * 2^e / 128 that fol_sync applies for a level estimate."""
+    value = max(level, GAIN_LEVEL_MIN)
+    msb = value.bit_length() - 1
+    return GAIN_TABLE[(value >> (msb - 3)) & 7], GAIN_UNITY_MSB - msb
+
+
+def preamble_level(i_val, q_val):
+    """Mean of (|I| + |Q|) / 2 over the 64 preamble samples, the level an ideal acquisition settles on."""
+    mags = (np.minimum(np.abs(np.asarray(i_val[:64], dtype=np.int64)), 2047)
+            + np.minimum(np.abs(np.asarray(q_val[:64], dtype=np.int64)), 2047)) >> 1
+    return int(mags.sum()) // 64
+
+
+def ideal_interp(value, table, exponent):
+    """An input sample part at unit NCO gain times the gain, as fol_sync would interpolate it."""
+    return (value * table * (1 << (exponent + 2)) + 64) >> 7
+
+
 def loop_step(sym_cnt):
     """Narrowing steps of the carrier loop at a symbol count."""
     return sum(sym_cnt >= LOOP_FIRST_ERR + length for length in LOOP_NARROW)
@@ -620,12 +655,15 @@ def sync_step(tok, cfg):
         st["pos"] = clamp(st["pos"] + ((et << 10) >> cfg.timing_kp), 0, (1 << 20) - 1)
         common["err_valid"] = 0
 
-    # Derotate
+    # Derotate with the burst's gain
     index = bits(st["phase"], 23, 16)
-    c, s = COS_TABLE[index], SIN_TABLE[index]
+    table, exponent = sync_gain(common["level"])
+    c = (COS_TABLE[index] * table + 64) >> 7
+    s = (SIN_TABLE[index] * table + 64) >> 7
+    shift = 16 - exponent
     x_re, x_im = tok.sample
-    d_re = sat((x_re * c + x_im * s + (1 << 15)) >> 16, 10)
-    d_im = sat((x_im * c - x_re * s + (1 << 15)) >> 16, 10)
+    d_re = sat((x_re * c + x_im * s + (1 << (shift - 1))) >> shift, 10)
+    d_im = sat((x_im * c - x_re * s + (1 << (shift - 1))) >> shift, 10)
 
     # Interpolate up to two points
     window = [unpack_iq10(st["h3"]), unpack_iq10(st["h2"]), unpack_iq10(st["h1"]), (d_re, d_im)]

@@ -60,9 +60,13 @@ def filter_outputs(cfg, profile, i_val, q_val, first, strobes, quadrature=False)
     """Matched-filter output y of strobes 0 to strobes - 1, as (bursts, strobes), and Q with quadrature."""
     taps = len(cfg.mf_coef)
 
-    # Quantize the interpolants to the window's five bits
+    # Apply each burst's gain and quantize the interpolants to the window's five bits
+    gains = [frontend.sync_gain(frontend.preamble_level(i_row, q_row)) for i_row, q_row in zip(i_val, q_val)]
+    table = np.array([[t] for t, _ in gains], dtype=np.int64)
+    scale = np.array([[1 << (e + 2)] for _, e in gains], dtype=np.int64)
+
     def window_values(values):
-        x = np.clip(4 * values[:, first:first + 2 * strobes], -32768, 32767)
+        x = np.clip((values[:, first:first + 2 * strobes] * table * scale + 64) >> 7, -32768, 32767)
         w = np.clip((x + 128) >> 8, -15, 15)
         return np.concatenate([np.zeros((len(values), taps), dtype=np.int64), w], axis=1)
 
