@@ -357,8 +357,8 @@ T(f) = round(3712/(17 + 2f)), which gives
      - 120
 
 T(f) is 464 divided by the centre of the eighth of an octave that f selects,
-so G·L stays between 436 and 480 for every L from 16 to 2,047, within
-−0.54 and +0.29 dB of 464. A level of 464 is what L reads for a burst of
+so G·L stays between 436 and 491 for every L from 16 to 2,047, within
+−0.54 and +0.49 dB of 464. A level of 464 is what L reads for a burst of
 512 LSB at Es/N0 0.8 dB (465 on average in the model), the operating point
 of the detection budget. Bursts at the nominal level there get T = 128 and
 e = 0, the arithmetic of a design without the gain. L measures signal and
@@ -395,9 +395,9 @@ in powers of two would leave each burst anywhere in a factor of two of the
 nominal level, and a factor of four behind fol_fade, so the detectors would
 see a different rounding pattern of the error terms on every burst. With
 eight steps per octave the level that fol_fade and fol_mf see spreads by a
-factor of 1.10 (1.21 behind fol_fade), and the loop gain by at most as
+factor of 1.13 (1.27 behind fol_fade), and the loop gain by at most as
 much. The loop design tolerates that. Natural frequency and damping follow
-the square root of the loop gain and move by at most 5 % (10 % behind
+the square root of the loop gain and move by at most 6 % (13 % behind
 fol_fade), against
 the factor of two of one narrowing step of the carrier loop, and the phase
 gain per update of the first stage (2^-4 at ``carrier_kp`` = 4) stays a

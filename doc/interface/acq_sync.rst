@@ -606,7 +606,7 @@ of a rounding tie), ``c = (COS(idx)·T(f) + 64) >> 7``,
 ``d_re = sat_10((x_I·c + x_Q·s + 2^(r−1)) >> r)``,
 ``d_im = sat_10((x_Q·c − x_I·s + 2^(r−1)) >> r)``.
 
-G·L lies between 436 and 480 for every L, so the derotated sample has about
+G·L lies between 436 and 491 for every L, so the derotated sample has about
 the same level for every burst. A burst at 512 LSB and Es/N0 0.8 dB has L
 near 464 and gets T = 128 and e = 0, which leaves the derotated sample at a
 quarter of the input.

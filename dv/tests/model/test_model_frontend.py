@@ -458,11 +458,11 @@ def test_floor_warm_up_is_a_running_mean():
         levels.append(common["level"])
         floors.append(common["noise"])
 
-    # Recompute the floor with a shift of floor(log2(n)) for the n-th level, up to fill 127
+    # Recompute the floor on the wide accumulator with a shift of floor(log2(n)) for the n-th level, up to fill 127
     fx = 0
     for n, level in enumerate(levels[:127], start=1):
-        fx = fx + ((16 * level - fx) >> min(8, n.bit_length() - 1))
-        assert floors[n - 1] == fx, n
+        fx = fx + ((2048 * level - fx) >> min(8, n.bit_length() - 1))
+        assert floors[n - 1] == fx >> 7, n
     print(f"level after 127 samples {levels[126]}, floor {floors[126] / 16:.1f}, mean level {np.mean(levels[:127]):.1f}")
     assert abs(floors[126] / 16 - np.mean(levels[:127])) < 0.25 * np.mean(levels[:127])
 
@@ -552,3 +552,36 @@ def test_verification_term_range():
     assert frontend.verify_term(1, 511, 0, 0) == 64
     assert frontend.verify_term(-1, 511, 512, 255) == (256 * -511 - 255 * 1023 + 1024) >> 11 == -191
     assert frontend.verify_term(1, 70, 10, 77) == (17920 - 77 * 80 + 1024) >> 11 == 6
+
+
+def test_burst_gain_keeps_every_level_in_its_band():
+    # Rebuild the gain from the specification's rule and check G * L for every level estimate
+    table = [round(3712 / (17 + 2 * f)) for f in range(8)]
+    products = []
+    for level in range(2048):
+        value = max(level, 16)
+        msb = value.bit_length() - 1
+        expected = (table[(value >> (msb - 3)) & 7], 8 - msb)
+        assert frontend.sync_gain(level) == expected, level
+        if level >= 16:
+            products.append(expected[0] * 2.0 ** expected[1] / 128 * level)
+    print(f"G * L from {min(products):.1f} to {max(products):.1f}")
+    assert 436 <= min(products) and max(products) <= 491
+    assert frontend.sync_gain(464) == (128, 0)
+
+
+@pytest.mark.parametrize("quiet, level, dropped", [(1, 81, True), (1, 80, False), (0, 200, False)])
+def test_quiet_candidate_is_dropped_when_a_burst_comes_into_sight(quiet, level, dropped):
+    cfg = make_config()
+    view = frontend.SEARCH_VIEW.pack({
+        "fill": 128, "warm": 1, "cand_valid": 1, "cand_age": frontend.ACQ_HOLD - 1, "cand_h": 3,
+        "cand_metric": 3000, "cand_minus": 900, "cand_plus": 1000, "cand_lo": 1000, "cand_hi": 1000,
+        "cand_quiet": quiet,
+    })
+    rec = frontend.make_rec({"level": level, "noise": 16 * 40}, view)
+    out = frontend.acq_step(frontend.sample_token(6, 40, -40, rec), cfg)
+    common = frontend.rec_common(out.rec)
+    print(f"quiet {quiet}, level {level} against floor 40: detect {out.detect}, mode {common['mode']}")
+    assert out.detect == (not dropped)
+    if dropped:
+        assert common["mode"] == frontend.MODE_SEARCH and out.extra.get("dropped")
