@@ -528,17 +528,17 @@ def acq_step(tok, cfg):
         held = held_as_read
         if held:
             age = sv["cand_age"] + 1
-            sv["cand_age"] = age
-            if age == 1:
-                sv["cand_plus"] = metric
-            if age == ACQ_HOLD:
+            if age == ACQ_HOLD and sv["cand_quiet"] and level_as_read > 2 * (common["noise"] >> 4):
                 # Drop a candidate captured in quiet once a burst has come
-                # into sight, because its own peak is still to come
-                if sv["cand_quiet"] and level_as_read > 2 * (common["noise"] >> 4):
-                    sv["cand_valid"] = 0
-                    held = False
-                    extra["dropped"] = True
-                else:
+                # into sight, because the burst's own peak is still to come
+                sv["cand_valid"] = 0
+                held = False
+                extra["dropped"] = True
+            else:
+                sv["cand_age"] = age
+                if age == 1:
+                    sv["cand_plus"] = metric
+                if age == ACQ_HOLD:
                     return _commit(tok, cfg, common, sv, extra)
 
         # Compare with the threshold and the strong-signal floor

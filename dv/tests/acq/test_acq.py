@@ -258,6 +258,28 @@ async def acq_clean_start_in_preamble(dut):
         assert abs(peak - (delay + 63)) <= 1.0, f"clean start at {lost}: peak at {peak}"
 
 
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def acq_quiet_candidate_dropped(dut):
+    """A weak preamble captured in quiet is dropped when a strong burst starts under its hold."""
+    cfg = fe_unit.unit_config()
+    drv = fe_unit.SlotDriver(dut, cfg)
+    await drv.start()
+    commit_age = fe.ACQ_HOLD
+
+    # Seed 17 captures the weak peak with L^2 <= 2 F^2, seed 16 with the level already above that
+    for seed, dropped in ((17, True), (16, False)):
+        rng = np.random.default_rng(seed)
+        weak, _ = fe_unit.burst_samples(rng, cfg, 600, 200.0, 0.005, 0.4, esn0_db=2.0)
+        strong, _ = fe_unit.burst_samples(rng, cfg, 600, 264.0, -0.01, 1.9, esn0_db=None, amplitude=25.0)
+        samples = fe_unit.quantize(weak + strong, 40.0)
+        detect_at, _, _, events = await feed(drv, cfg, samples, ch=30 + seed, label=f"seed {seed}")
+        dut._log.info("seed %d: events after sample 250 %s, detection at %s", seed,
+                      [e for e in events if e[0] > 250], detect_at)
+        assert any(e == "dropped" for _, e in events) == dropped, f"seed {seed}: events {events}"
+        peak = 264.0 + 63 if dropped else 200.0 + 63
+        assert detect_at is not None and abs(detect_at - commit_age - peak) <= 1.0, f"seed {seed}: {detect_at}"
+
+
 def test_acq():
     rtl = runner.ROOT / "rtl"
     runner.run(

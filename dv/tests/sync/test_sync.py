@@ -19,6 +19,9 @@ TIMEOUT_US = 4000
 LEVEL = 512.0
 AMPLITUDE = 512
 
+# Level estimate of unit gain, so that the closed-loop cases see the input scale of a design without the gain
+UNIT_GAIN_LEVEL = 464
+
 
 def random_slice(rng):
     return fe.SYNC_SLICE.pack({
@@ -37,7 +40,7 @@ def random_slice(rng):
 
 
 def track_rec(slice_word, mode=fe.MODE_TRACK, **common):
-    values = {"mode": mode, "hold": 1}
+    values = {"mode": mode, "hold": 1, "level": UNIT_GAIN_LEVEL}
     values.update(common)
     return fe.make_rec(values, fe.with_sync_slice(0, slice_word))
 
@@ -95,7 +98,8 @@ async def sync_random_states(dut):
             mode = int(rng.choice([fe.MODE_TRACK, fe.MODE_VERIFY, fe.MODE_TRACK, fe.MODE_SEARCH,
                                    fe.MODE_LEAD]))
             rec = track_rec(random_slice(rng), mode=mode, err_carrier=int(rng.integers(-512, 512)),
-                            err_timing=int(rng.integers(-512, 512)), err_valid=int(rng.integers(0, 2)))
+                            err_timing=int(rng.integers(-512, 512)), err_valid=int(rng.integers(0, 2)),
+                            level=int(rng.integers(0, 2048)))
             tok = fe.sample_token(int(rng.integers(0, 128)), int(rng.integers(-2048, 2048)),
                                   int(rng.integers(-2048, 2048)), rec)
             tok.valid = int(rng.random() < 0.95)
@@ -103,6 +107,41 @@ async def sync_random_states(dut):
             counts[got.interp_cnt] += 1
     dut._log.info("random states: interpolant counts 0/1/2 = %s", counts)
     assert counts[0] > 0 and counts[2] > 0 and counts[1] > 0
+
+
+def gain_levels():
+    """One level estimate for every gain step (T, e), and the levels under 16 that share the largest gain."""
+    levels = {}
+    for level in range(2048):
+        levels.setdefault(fe.sync_gain(level), []).append(level)
+    return levels
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def sync_gain_steps(dut):
+    """Every gain step of the level estimate, at random phases and samples from small to full scale."""
+    rng = np.random.default_rng(24)
+    cfg = fe_unit.unit_config()
+    drv = fe_unit.SlotDriver(dut, cfg)
+    await drv.start()
+    levels = gain_levels()
+    saturated = 0
+    for (table, exponent), members in sorted(levels.items(), key=lambda item: -item[0][1]):
+        # Take both ends of the step and one level inside it
+        picks = sorted({members[0], members[-1], int(rng.choice(members))})
+        for level in picks:
+            for n in range(4):
+                scale = int(rng.choice([40, 300, 2047]))
+                st = fe.SYNC_SLICE.unpack(random_slice(rng))
+                rec = track_rec(fe.SYNC_SLICE.pack(st), level=level, err_valid=0)
+                x = (int(rng.integers(-scale, scale + 1)), int(rng.integers(-scale - 1, scale + 1)))
+                got = await check_slot(drv, cfg, fe.sample_token(3, x[0], x[1], rec),
+                                       f"gain ({table}, {exponent}) level {level} case {n}")
+                h1 = fe.unpack_iq10(fe.SYNC_SLICE.unpack(fe.sync_slice(fe.rec_view(got.rec)))["h1"])
+                saturated += any(abs(part) >= 511 for part in h1)
+        dut._log.info("gain step T = %d, e = %d: levels %d to %d checked", table, exponent, members[0], members[-1])
+    dut._log.info("gain steps: %d steps, %d derotated samples at the rail", len(levels), saturated)
+    assert len(levels) == 56 and saturated > 0
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -271,8 +310,11 @@ async def chain_acq_sync(dut):
         dut._log.info("case %d: detection at sample %d, strobed phase errors %s cycle", case, detect_at,
                       ", ".join(f"{e:.3f}" for e in errors))
         assert all(abs(e) < 0.08 for e in errors), f"case {case}: phase errors {errors}"
+        table, exponent = fe.sync_gain(fe.rec_common(rec)["level"])
+        gain = table * 2.0 ** exponent / 128
         amplitude = [math.hypot(*v) for v in strobed]
-        assert all(abs(a / (4 * LEVEL) - 1) < 0.2 for a in amplitude), f"case {case}: amplitudes {amplitude}"
+        dut._log.info("case %d: gain %.3f, strobed amplitudes %s", case, gain, ", ".join(f"{a:.0f}" for a in amplitude))
+        assert all(abs(a / (4 * LEVEL * gain) - 1) < 0.2 for a in amplitude), f"case {case}: amplitudes {amplitude}"
     assert drv.detects == 2
 
 
@@ -284,7 +326,7 @@ def test_sync():
         test_module="test_sync",
         test_dir=Path(__file__).parent,
         build_name="sync/unit",
-        testcase=["sync_random_states", "sync_interp_count", "sync_frequency_step",
+        testcase=["sync_random_states", "sync_gain_steps", "sync_interp_count", "sync_frequency_step",
                   "sync_doppler_rate_clamp", "sync_frequency_limits"],
     )
 
