@@ -289,9 +289,10 @@ candidates captured up to 7 samples ahead of the burst.
 A noise crossing earlier than that commits before the burst arrives, as a
 false commit of the detection budget, and the rule cannot tell it from a
 burst. With the offset gone such commits come back at small input levels at
-the crossing rate of the budget. On pure noise of 16 LSB per component the
-model committed 2 times in 240,000 samples with the wide accumulator and
-never with the earlier rule. The early-commit check of ``make
+the crossing rate of the budget. In a side check on the model, which is
+not a make target, pure noise of 16 LSB per component was committed 2 times
+in 240,000 samples with the wide accumulator and never with the earlier
+rule. The early-commit check of ``make
 link-acq-early`` counts a commit in the 64 samples ahead of a burst as
 early, so over its 1,000 clean starts about 0.5 such commits are expected
 per run. It found none on its fixed seed.

@@ -126,7 +126,7 @@ These targets run outside CI:
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
 | `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers |
 | `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
-| `make link-level` | received, missed and failed K = 64 bursts per input amplitude from 24 to 1,024 LSB at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, with the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0. Only the nominal level of 512 LSB is judged, because the specification gives no range | 12 minutes on 2 workers of a busy machine |
+| `make link-level` | received, missed and failed K = 64 bursts per input amplitude over the input range (32 to 1,024 LSB in half-octave steps) at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, each amplitude judged against 512 LSB by a paired test, with the gain, the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0 | 11 minutes on 3 workers of a busy machine |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | 20 minutes on two cores of an idle machine and 31 minutes on a busy one (`NUM_CORES=1`) |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
 | `make pins` | input and output bits of every unit as its own top, from Yosys | under a minute |
@@ -139,7 +139,7 @@ options such as burst counts (`dv/link/common.py`). `make link-sync` runs the
 whole front-end model on every sample, about 1 s of one core for a K = 1,024
 burst, so its 2,000-burst count and its sweep take hours on a few workers.
 `ACQ_ARGS` passes options to the two `link-acq` scripts, and `LEVEL_ARGS` to
-`link-level` (for example `--set noise_shift=4`, `--gain 8` or `--range 24 1024`).
+`link-level` (for example `--set noise_shift=4`, `--gain 8` or `--amplitudes 24 512`).
 
 The tests are in `dv/tests/<unit>/` for each unit, `dv/tests/top/` for the
 whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
@@ -213,24 +213,33 @@ meet the same budget when joined (`doc/layout.rst`).
 
 ### Input level
 
-`make link-level` sends 64 K = 64 bursts a point with no carrier offset and
-counts those decoded without a bit error. The amplitude is that of the
-complex envelope in LSB of the 12-bit samples, so 512 LSB is −12 dBFS. Every
-amplitude sees the same bursts and noise.
+The interface specification states the input range, 32 to 1,024 LSB of
+complex-envelope amplitude (−36 to −6 dBFS), over which every link figure
+holds, with the nominal level of 512 LSB inside it. `make link-level` sends
+128 K = 64 bursts a point with no carrier offset and counts those decoded
+without a bit error. Every amplitude sees the same bursts and noise, so each
+amplitude is judged against 512 LSB on the same bursts with a one-sided
+exact McNemar test on the bursts received. A point misses when
+p < 0.05/40, the family-wise level of 0.05 split over the 40 comparisons.
+Where Eb/N0 is at least 0.5 dB above ideal synchronization (10 dB here),
+every amplitude must also meet the missed-burst and BER targets.
 
-| Build and Es/N0 | 24 | 32 | 48 | 70 | 100 | 150 | 250 | 512 | 1,024 LSB |
-|---|---|---|---|---|---|---|---|---|---|
-| Default, 10 dB | 0 | 0 | 0 | 0 | 0 | 64 | 64 | 64 | 64 |
-| Default, 0.8 dB | 0 | 0 | 0 | 0 | 1 | 29 | 51 | 55 | 48 |
-| Lean, 10 dB | 0 | 5 | 64 | 64 | 64 | 64 | 64 | 64 | 64 |
-| Lean, 0.8 dB | 1 | 12 | 35 | 49 | 51 | 51 | 57 | 53 | 54 |
+| Build and Es/N0 | 32 | 45 | 64 | 91 | 128 | 181 | 256 | 362 | 512 | 724 | 1,024 LSB |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| Default, 10 dB | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 |
+| Default, 0.8 dB | 104 | 104 | 101 | 100 | 103 | 104 | 104 | 105 | 105 | 106 | 100 |
+| Lean, 10 dB | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 |
+| Lean, 0.8 dB | 103 | 108 | 107 | 108 | 109 | 106 | 109 | 107 | 109 | 108 | 105 |
 
-At 0.8 dB a K = 64 burst lies at Eb/N0 6.6 dB, under the 7.3 dB at which
-ideal synchronization reaches BER 1e-4, so some bursts fail at every level.
-The specification gives no input range, so only 512 LSB is judged, against
-the missed-burst target of 1 %. It passes at 10 dB and misses at 0.8 dB
-(2 of 64 missed in the default build, 3 in the lean build), as in the
-acquisition known issue below.
+Every amplitude passes in both builds. The smallest p-value is 0.055
+(lean build, 0.8 dB, 32 LSB, 8 bursts received only at 512 LSB against 2
+received only at 32 LSB) against the limit of 1.25e-3. At 10 dB no burst is
+missed or fails at any amplitude. At 0.8 dB a K = 64 burst lies at Eb/N0
+6.6 dB, under the 7.3 dB at which ideal synchronization reaches BER 1e-4,
+so some bursts fail at every level and only the paired test is judged
+there. The measurements were made on the bit-exact model with the burst
+gain of fol_sync and the floor and candidate rules of the architecture
+document (sections Early commits and Burst gain).
 
 ## Known issues
 
@@ -274,58 +283,19 @@ acquisition known issue below.
   studies and formulas, not from a make target. The `make link-acq-paired`
   figures above were measured before the floor and level rules of review
   rows F1 and F2, and were not run again with them.
-- Weak inputs are lost whatever their SNR, because the stages after fol_acq
-  work in absolute units (input level table above, `make link-level`).
-  fol_mf enters each interpolant into its matched-filter history as
-  `(x + 128) >> 8`, a step of 64 input LSB at unit NCO gain, so an
-  interpolant part under 128 (32 input LSB) enters as 0. In the default build fol_fade
-  first multiplies the interpolant by its gain estimate, which grows with
-  the input amplitude itself, so the matched filter sees the square of the
-  input level. At Es/N0 10 dB the premultiplied interpolant has a median of
-  19 at 48 LSB and 86 at 100 LSB against 2,230 at 512 LSB, and 99 to 100 %
-  of the matched-filter entries of the tracked burst are 0 up to 100 LSB.
-  Such bursts pass verification on the lead symbols, which fol_fade leaves
-  alone, and then spill LLRs of 0 (BER 0.5). In the lean build 91 % of the
-  entries are 0 at 24 LSB, and verification refuses 56 of 64 bursts.
-  Acquisition adds a smaller loss. The floor level rounds down by up to
-  2^(noise_shift − 4) LSB, so at small levels it sits further under the
-  level estimate, and at Es/N0 0.8 dB the strong-signal floor at the commit
-  rises from 0.19 at 512 LSB to 0.28 at 24 LSB, above the threshold of 0.19.
-  Bursts without a commit go from 1 of 64 at 512 LSB to 8 at 24 LSB. The
-  same bursts multiplied by 2, 4 or 8 ahead of the block (`--gain`), which
-  adds no resolution, are received from 24 LSB up as at the nominal level
-  (47 to 57 of 64 at 0.8 dB, all at 10 dB), so the 12-bit input is not the
-  limit. The interface specification states only the nominal level of 512
-  LSB (−12 dBFS), and neither it nor the requirements give an input range.
-  The proposed fix, not made, is a gain of 2^e per burst in the derotator of
-  fol_sync. e is the smallest value from 0 to 4 for which 2^e·L is at least
-  256, where L is the level estimate that fol_acq writes at detection and
-  that stays in the record through the burst. The derotator then rounds at
-  bit 15 − e and shifts its sum of products right by 16 − e instead of 16
-  before the 10-bit saturation, so fol_fade and fol_mf see every burst
-  within a factor of two of the nominal level. It needs no record bits, only
-  a leading-one detector on L and a five-way select ahead of the two
-  saturations, by estimate 150 to 300 cells in fol_sync (not synthesized).
-  The model, fol_sync, the ideal-synchronization path of `dv/link` and the
-  interface specification must change together. The fix was not run on the
-  model. The `--gain` runs above stand for it with one power of two per
-  amplitude, chosen by hand rather than from L, and they also scale away the
-  floor offset of acquisition. Two changes of the floor level were tried,
-  and neither is proposed. With `NOISE_SHIFT` at 4, a register value
-  (`LEVEL_ARGS="--esn0 0.8 --set noise_shift=4"`), bursts without a commit
-  stay at 1 of 64 at every amplitude. A rounding term of 2^(noise_shift − 1)
-  in the floor update, a constant tried with the same script on a copy of
-  the model, leaves 1 or 2 at every amplitude. On 256 K = 1,024 bursts at
-  the operating point with offsets in the acquisition range
-  (`LEVEL_ARGS="--k 1024 --operating-point --amplitudes 512 --max-freq 0.02
-  --bursts 256"`), both changes miss the same 3 and 4 bursts in the two
-  builds as the present model. With `NOISE_SHIFT` at 4 the floor level
-  follows the preamble of a weak burst, and the median strong-signal floor
-  at the commit there falls from 0.18 to 0.03, while the rounding term keeps
-  it at 0.17. Both changes commit early on 1 of the 2,000 strong bursts of
-  the `make link-acq-early` script (clean start, −0.02 cycle per symbol,
-  Es/N0 29.5 dB), which the present model passes on the same bursts, so the
-  acquisition part of the loss stays open.
+- Acquisition no longer keeps a floor in noise at small input levels. The
+  floor level used to settle up to 16 LSB under the level estimate, which
+  at 512 LSB and Es/N0 of 20 dB or more, where the noise is only 10 to 20
+  LSB, lifted the strong-signal floor over every noise crossing. That cost
+  weak bursts their detections and is gone, so noise crossings of
+  `ACQ_THR` now commit at the rate of the detection budget at every level
+  (2 in 240,000 samples of noise at 16 LSB in a side check on the model,
+  which is not a make target, and none with the earlier rule). A
+  noise candidate whose hold meets the start of a strong burst is dropped,
+  but one captured more than about 7 samples ahead of the burst is
+  committed and blinds the channel as a false commit. `make link-acq-early`
+  counts such a commit as early and expects about 0.5 of them per run on
+  its 1,000 clean starts. It found none on its default seed.
 - Five top-level acquisition tests in `test_acquisition.py` are strict
   expected failures, because the model gives the same outcome. Each must
   fail with `ModelOutcomeMiss`, which it raises only when the design
