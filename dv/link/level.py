@@ -37,7 +37,7 @@ def stage_levels(run, peak):
     for n in run.detects:
         if abs(n - frontend.ACQ_HOLD - peak) < 8:
             common_part = frontend.rec_common(run.trace[n]["acq"].rec)
-            level, noise = common_part["level"], common_part["noise"] >> 4
+            level, noise = common_part["level"], frontend.floor_level(common_part["noise"])
             floor = frontend.ACQ_STRONG / 32 * max(1 - noise * noise / (level * level), 0) if level else 0.0
             table, exponent = frontend.sync_gain(level)
             gain = table * 2.0 ** exponent / 128

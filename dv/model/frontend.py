@@ -424,6 +424,11 @@ def floor_shift(noise_shift, fill, warm):
     return noise_shift if warm else min(noise_shift, fill.bit_length() - 1)
 
 
+def floor_level(noise):
+    """F, the floor level rounded to whole LSB, since rounding down would leave it up to 1 LSB low."""
+    return (noise + 8) >> 4
+
+
 def burst_in_sight(warm_as_read, level, floor):
     """The level is more than 3 dB above the floor level on a settled search view."""
     return warm_as_read and level * level > 2 * floor * floor
@@ -528,7 +533,7 @@ def acq_step(tok, cfg):
         held = held_as_read
         if held:
             age = sv["cand_age"] + 1
-            if age == ACQ_HOLD and sv["cand_quiet"] and level_as_read > 2 * (common["noise"] >> 4):
+            if age == ACQ_HOLD and sv["cand_quiet"] and level_as_read > 2 * floor_level(common["noise"]):
                 # Drop a candidate captured in quiet once a burst has come
                 # into sight, because the burst's own peak is still to come
                 sv["cand_valid"] = 0
@@ -542,7 +547,7 @@ def acq_step(tok, cfg):
                     return _commit(tok, cfg, common, sv, extra)
 
         # Compare with the threshold and the strong-signal floor
-        floor = common["noise"] >> 4
+        floor = floor_level(common["noise"])
         crossing = warm and fill >= 65 and crosses(metric, x, level, floor, cfg.acq_thr)
         extra["crossing"] = crossing
         if crossing and (not held or metric > sv["cand_metric"]):
@@ -559,7 +564,7 @@ def acq_step(tok, cfg):
     if not held_as_read and (fill == 128 or not warm_as_read):
         # Average on the wide accumulator, since the four fraction bits of
         # noise alone would leave the floor up to 2^(shift - 4) LSB low
-        if burst_in_sight(warm_as_read, level, common["noise"] >> 4):
+        if burst_in_sight(warm_as_read, level, floor_level(common["noise"])):
             shift = ACQ_SLOW_SHIFT
         else:
             shift = floor_shift(cfg.noise_shift, fill, warm)
