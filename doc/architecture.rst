@@ -260,10 +260,13 @@ samples (0.33 s) until it is within 3 dB, and at ``noise_shift`` from there.
 Both paths average on the 23-bit accumulator of ``noise`` and its 7 extra
 fraction bits ``noise_frac``, because the 4 fraction bits of ``noise`` alone
 would round every step of the slow path to 0 and leave F up to
-2^(noise_shift − 4) LSB under L in noise. On the wide accumulator F settles
-at most 2^(noise_shift − 11) LSB low (1/8 LSB at the reset shift), so the
-ratio F/L, and with it the strong-signal floor, is the same at every input
-level. The earlier rule averaged on ``noise`` alone. Its offset of up to
+2^(noise_shift − 4) LSB under L in noise. On the wide accumulator the floor
+level settles at most 2^(noise_shift − 11) LSB low (1/8 LSB at the reset
+shift). The tests of steps 5 to 7 take F rounded to whole LSB, ``(noise +
+8) >> 4``, because rounding down would still leave F up to 1 LSB low, a few
+per cent of the noise level at 32 LSB. What remains is the rounding of L to
+whole LSB, so the ratio F/L, and with it the strong-signal floor, is nearly
+the same at every input level. The earlier rule averaged on ``noise`` alone. Its offset of up to
 16 LSB was a large share of the noise at small input levels, so the floor
 at the commit rose from 0.19 at 512 LSB to 0.28 at 24 LSB at Es/N0 0.8 dB
 and 8 of 64 such bursts were not committed against 1. Several strong bursts
@@ -365,16 +368,19 @@ of the detection budget. Bursts at the nominal level there get T = 128 and
 e = 0, the arithmetic of a design without the gain. L measures signal and
 noise together, as it must for the saturations and the window. At higher SNR
 the same G·L leaves more of it to the signal, and a noise-free burst
-reaches about 1.6 times the nominal interpolant level (L is 291 for 512 LSB
-at 30 dB). The history of the default build then clips, as it did at
-1,024 LSB without the gain, where every burst at 10 dB decoded. Below
-L = 16 the gain stays at its largest value, 27.25. Over the input range of
-the interface specification e runs from 4 (32 LSB at high SNR, L about 17)
-to −1 (1,024 LSB at 0.8 dB, L about 890).
+reaches 1.5 to 1.7 times the nominal interpolant level, up to about 3,500
+(L is 268 to 314 for 512 LSB at 30 dB, depending on the carrier phase). The
+history of the default build then clips, as it did at 1,024 LSB without the
+gain, where every burst at 10 dB decoded. Below L = 16 the gain stays at its
+largest value, 27.25. Over the input range of the interface specification
+e runs from 4 (32 LSB at high SNR, L 16 to 18) to −2 (1,024 LSB at 0.8 dB,
+where L reaches 1,024 and more on some bursts).
 
 The gain multiplies the sine and cosine of the NCO before the derotation
 products, ``c' = (COS·T + 64) >> 7``, and the sum of products is rounded and
-shifted by 16 − e instead of 16. It is applied ahead of the 10-bit rounding
+shifted by 16 − e instead of 16. c' reaches 27,902 and needs 16 bits signed,
+so the products are 12 × 16 bits. Their sum needs 28 bits signed for a
+full-scale sample on both components (at most 8.08e7) and is held in 29. It is applied ahead of the 10-bit rounding
 of the derotated sample, so a weak burst gains resolution from the 16-bit
 products and not just a shifted copy of its coarse samples. fol_sync finds
 the leading one and looks up T in cycle 0 from the slot input, scales the
@@ -387,32 +393,63 @@ constant table over the mantissa of L.
 The resolution comes from the loops and the window. fol_mf divides its
 carrier and timing error terms by amp, its running mean of the symbol
 amplitude, so to first order their slope does not depend on the level. The
-level still enters through the rounding of the 5-bit history, whose step is
-a fixed 256 and not a fixed share of the signal. In a noise-free check on
-the model (16 bursts, lean build, ideal interpolants turned by 0.02 cycle)
-the mean carrier term took values from 17 to 27 against 20.5 between 0.25
-and 2 times the nominal level, with no trend but with that spread. A gain
-in powers of two would leave each burst anywhere in a factor of two of the
-nominal level, and a factor of four behind fol_fade, so the detectors would
-see a different rounding pattern of the error terms on every burst. With
-eight steps per octave the level that fol_fade and fol_mf see spreads by a
-factor of 1.13 (1.27 behind fol_fade), and the loop gain by at most as
-much. The loop design tolerates that. Natural frequency and damping follow
-the square root of the loop gain and move by at most 6 % (13 % behind
-fol_fade), against
-the factor of two of one narrowing step of the carrier loop, and the phase
-gain per update of the first stage (2^-4 at ``carrier_kp`` = 4) stays a
-factor of four under the stability limit of about 0.255 that the loop delay
-sets (section Loops and slips). A finer table would gain little, because L
-itself is an average over about 32 samples and spreads by a few per cent
-from burst to burst at low SNR.
+level still enters in two ways. The 5-bit history rounds in a fixed step of
+256, not a fixed share of the signal. In a noise-free check on the model
+(16 bursts, lean build, ideal interpolants turned by 0.02 cycle) the mean
+carrier term took values from 17 to 27 against 20.5 between 0.25 and 2
+times the nominal level, with no trend but with that spread. Where the
+history clips, amp comes from clipped outputs while the small quadrature
+term Q' does not clip, so the error slope rises by the share that clipping
+takes off amp.
+
+The level that fol_fade and fol_mf see spreads for four reasons, and the
+table is only one of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Part
+     - Spread of the signal level
+   * - Table steps (eight per octave)
+     - 1.12 (436 to 491)
+   * - Noise of L at the commit, 512 LSB at Es/N0 0.8 dB
+     - about ±7 % RMS
+   * - Share of noise in L, Es/N0 0.8 dB to 30 dB
+     - 1.0 to 1.6
+   * - Carrier phase against the I/Q magnitude of L
+     - about ±7 %
+
+Taken together the signal level spans about 0.85 to 1.7 times the nominal
+interpolant level, a factor of 2 (4 behind fol_fade). A power-of-two table
+would multiply that by another factor of up to 2 (4 behind fol_fade), while
+eight steps per octave add 1.12. The loop design tolerates the rest. At the
+low end and up to about 1.7 times nominal in the lean build the history
+does not clip, and the slope stays that of the nominal level. At the top of
+the default build, behind fol_fade, the premultiplied sample reaches about
+6,400 against the 3,712 at which the history clips, and the error slope
+rises by about 1.7. The phase gain per update of the first carrier stage
+(2^-4 at ``carrier_kp`` = 4) then reaches about 0.11, a factor of 2.4 under
+the stability limit of about 0.255 that the loop delay sets (section Loops
+and slips). That happens only at high SNR, where the loop noise is small.
+Natural frequency and damping follow the square root of the loop gain, so
+they move by at most 30 % there, against the factor of two of one narrowing
+step. A finer table would gain little, because L itself spreads by about
+7 % from burst to burst at low SNR.
 
 fol_acq, the 2-bit history and the strong-signal floor already work on
 ratios, so the gain is applied only behind them. The float twin has no
 derotator and no level, so it is unchanged. The ideal-synchronization path
 of the link scripts feeds fol_mf with four times the input times G, for the
 L that acquisition settles on, which it takes as the mean of
-(|I| + |Q|)/2 over the 64 preamble samples.
+(|I| + |Q|)/2 over the 64 preamble samples. fol_acq's L is a running
+average that starts from the floor level at the start of the preamble, so
+it reads a few per cent lower (about 297 against 318 at 512 LSB and 30 dB,
+about 2 % at Es/N0 0.8 dB) and the two can fall into neighbouring table
+entries. The reference then runs up to one table step (12 %) off the real
+receiver's level. Near BER 1e-4, where the reference is used, the level
+sits near the nominal level. The effect on the figures of ``make
+link-fixed`` was not measured.
 
 Loops and slips
 ~~~~~~~~~~~~~~~

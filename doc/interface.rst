@@ -72,9 +72,11 @@ ratios and needs no gain. No register depends on the input level.
 The gain is not reported in the job header or the status record. The level
 estimate stays in the ``level`` field of the channel's record from detection
 to the end of the burst, so the gain of a burst in flight can be found from
-its record. Outside the range the block still works, but no figure is given.
-Above it, noise peaks reach the full scale of the samples at low SNR. Below
-it, the gain stops at its largest value of 27.25 for level estimates under 16.
+its record. Near the top of the range at low SNR the noise reaches the full
+scale of the samples (at 1,024 LSB and Es/N0 0.8 dB about 16 % of the
+samples have a component at ±2,047), and the figures include that clipping.
+Outside the range the block still works, but no figure is given. Below it,
+the gain stops at its largest value of 27.25 for level estimates under 16.
 
 Reset, quiesce and idle
 -----------------------

@@ -100,6 +100,8 @@ module fol_acq
   logic full_new;
   logic warm_new;
   logic [ACQ_AGE_W-1:0] age_new;
+  logic [ACQ_LEVEL_W-1:0] floor_as_read;
+  logic drop;
   logic commit;
   logic [PROF_W-1:0] prof_sel;
   logic prof_copy_sel;
@@ -117,6 +119,11 @@ module fol_acq
       mag = negated[10:0];
     end
     return mag;
+  endfunction
+
+  // Return the floor level rounded to whole LSB
+  function automatic logic [ACQ_LEVEL_W-1:0] floor_round(input logic [ACQ_NOISE_W-1:0] noise);
+    return ACQ_LEVEL_W'((noise + ACQ_NOISE_W'(1 << (ACQ_NOISE_FRAC_W - 1))) >> ACQ_NOISE_FRAC_W);
   endfunction
 
   // Return a reference sample times a 2-bit code
@@ -165,9 +172,12 @@ module fol_acq
   assign full_new = fill_new >= ACQ_FILL_W'(ACQ_HIST);
   assign warm_new = view_in.warm || (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX));
 
-  // Commit a candidate that has stayed the largest for the hold
+  // Commit a candidate that has stayed the largest for the hold, unless it
+  // was captured in quiet and a burst has come into sight since
   assign age_new = view_in.cand_age + 1'b1;
-  assign commit = in_run && full_new && view_in.cand_valid && (age_new == ACQ_AGE_W'(ACQ_HOLD));
+  assign floor_as_read = floor_round(in_r.rec.common.noise);
+  assign drop = view_in.cand_quiet && ({1'b0, level_in} > {floor_as_read, 1'b0});
+  assign commit = in_run && full_new && view_in.cand_valid && (age_new == ACQ_AGE_W'(ACQ_HOLD)) && !drop;
 
   // Profile a detection captures
   assign prof_sel = in_r.prof_sel;
@@ -226,7 +236,7 @@ module fol_acq
       floor_warm_r <= view_in.warm;
       floor_run_r <= !view_in.cand_valid && (!view_in.warm ||
                                              (fill_new == ACQ_FILL_W'(ACQ_FILL_MAX)));
-      held_r <= view_in.cand_valid;
+      held_r <= view_in.cand_valid && !(full_new && (age_new == ACQ_AGE_W'(ACQ_HOLD)) && drop);
       commit_r <= commit;
       floor_shift_r <= (warm_new || i_cfg.noise_shift < fill_log) ? i_cfg.noise_shift : fill_log;
       code_new_r <= code_new;
@@ -262,14 +272,14 @@ module fol_acq
   logic [FLOOR_ACC_W-1:0] floor_acc;
   logic signed [FLOOR_ACC_W+1:0] slow_delta;
   logic [FLOOR_ACC_W-1:0] slow_new;
-  logic signed [ACQ_NOISE_W+1:0] floor_delta;
-  logic [ACQ_NOISE_W-1:0] floor_new;
+  logic [3:0] slow_shift;
+  logic quiet;
   logic [ACQ_NOISE_W-1:0] noise_new_r;
   logic [ACQ_FLOOR_FRAC_W-1:0] noise_frac_new_r;
   logic [MUL_W-1:0] mul_prod;
 
   assign level_new   = lx_new_r[LX_W-1:ACQ_LEVEL_FRAC_W];
-  assign floor_level = noise_in_r[ACQ_NOISE_W-1:ACQ_NOISE_FRAC_W];
+  assign floor_level = floor_round(noise_in_r);
 
   // Count the magnitude bits of the history
   always_comb begin
@@ -279,25 +289,20 @@ module fol_acq
     end
   end
 
-  // Follow the level with the floor while no candidate is held. While a
-  // burst is in sight (L^2 > 2 F^2) rise very slowly on the wider
-  // accumulator, since a shift of 15 on four fraction bits rounds to 0. The
-  // normal update keeps its four fraction bits, because the early-commit
-  // margin relies on its rounding down.
-  assign floor_in_sight = floor_warm_r && (level_sq_r > (floor_sq_r << 1));
+  // Follow the level with the floor while no candidate is held, on the
+  // accumulator with the extra fraction bits. Four fraction bits alone would
+  // leave the floor up to 2^(shift - 4) LSB under the level. While a burst is
+  // in sight (L^2 > 2 F^2) rise very slowly.
+  assign quiet = !(level_sq_r > (floor_sq_r << 1));
+  assign floor_in_sight = floor_warm_r && !quiet;
+  assign slow_shift = floor_in_sight ? 4'(ACQ_SLOW_SHIFT) : floor_shift_r;
   assign floor_acc = {noise_in_r, view_cur.noise_frac};
   assign slow_delta = $signed(
       {2'b00, level_new, {(ACQ_NOISE_FRAC_W + ACQ_FLOOR_FRAC_W) {1'b0}}}
   ) - $signed(
       {2'b00, floor_acc}
   );
-  assign slow_new = FLOOR_ACC_W'($signed({2'b00, floor_acc}) + (slow_delta >>> ACQ_SLOW_SHIFT));
-  assign floor_delta = $signed(
-      {2'b00, level_new, {ACQ_NOISE_FRAC_W{1'b0}}}
-  ) - $signed(
-      {2'b00, noise_in_r}
-  );
-  assign floor_new = ACQ_NOISE_W'($signed({2'b00, noise_in_r}) + (floor_delta >>> floor_shift_r));
+  assign slow_new = FLOOR_ACC_W'($signed({2'b00, floor_acc}) + (slow_delta >>> slow_shift));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -317,11 +322,11 @@ module fol_acq
       end
       if (cyc_r == CYC_STRONG_DIFF) begin
         strong_diff_r <= (level_sq_r > floor_sq_r) ? STRONG_DIFF_W'(level_sq_r - floor_sq_r) : '0;
-        if (floor_run_r && floor_in_sight) begin
+        if (floor_run_r) begin
           noise_new_r      <= slow_new[FLOOR_ACC_W-1:ACQ_FLOOR_FRAC_W];
           noise_frac_new_r <= slow_new[ACQ_FLOOR_FRAC_W-1:0];
         end else begin
-          noise_new_r      <= floor_run_r ? floor_new : noise_in_r;
+          noise_new_r      <= noise_in_r;
           noise_frac_new_r <= view_cur.noise_frac;
         end
       end
@@ -755,6 +760,7 @@ module fol_acq
       view_next.cand_hi = hi_r;
       view_next.cand_v_re = v_re_r;
       view_next.cand_v_im = v_im_r;
+      view_next.cand_quiet = quiet;
     end else if (held_r) begin
       view_next.cand_age = age_r;
       if (age_r == ACQ_AGE_W'(1)) begin

@@ -73,7 +73,8 @@ package fol_acq_pkg;
     acq_vq_t                     cand_v_re;
     acq_vq_t                     cand_v_im;
     logic [ACQ_FLOOR_FRAC_W-1:0] noise_frac;
-    logic [5:0]                  reserved;
+    logic                        cand_quiet;
+    logic [4:0]                  reserved;
   } acq_view_t;
 
   // Configuration fields read by fol_acq

@@ -14,17 +14,20 @@ module fol_sync
 
   localparam int CYC_W = SLOT_CNT_W;
   localparam logic [CYC_W-1:0] CYC_FREQ = CYC_W'(1);
-  localparam logic [CYC_W-1:0] CYC_ROTATE = CYC_W'(2);
-  localparam logic [CYC_W-1:0] CYC_ROUND = CYC_W'(3);
-  localparam logic [CYC_W-1:0] CYC_COEF = CYC_W'(4);
-  localparam logic [CYC_W-1:0] CYC_HORNER_FIRST = CYC_W'(5);
-  localparam logic [CYC_W-1:0] CYC_HORNER_LAST = CYC_W'(10);
-  localparam logic [CYC_W-1:0] CYC_SCALE_0 = CYC_W'(8);
-  localparam logic [CYC_W-1:0] CYC_SCALE_1 = CYC_W'(11);
-  localparam logic [CYC_W-1:0] CYC_OUT = CYC_W'(12);
+  localparam logic [CYC_W-1:0] CYC_GAIN = CYC_W'(2);
+  localparam logic [CYC_W-1:0] CYC_ROTATE = CYC_W'(3);
+  localparam logic [CYC_W-1:0] CYC_ROUND = CYC_W'(4);
+  localparam logic [CYC_W-1:0] CYC_COEF = CYC_W'(5);
+  localparam logic [CYC_W-1:0] CYC_HORNER_FIRST = CYC_W'(6);
+  localparam logic [CYC_W-1:0] CYC_HORNER_LAST = CYC_W'(11);
+  localparam logic [CYC_W-1:0] CYC_SCALE_0 = CYC_W'(9);
+  localparam logic [CYC_W-1:0] CYC_SCALE_1 = CYC_W'(12);
+  localparam logic [CYC_W-1:0] CYC_OUT = CYC_W'(13);
   localparam logic [CYC_W-1:0] CYC_LAST = CYC_W'(SLOT_CYCLES - 1);
 
-  localparam int PROD_W = SAMPLE_W + TRIG_W;
+  localparam int TRIG_GAIN_W = TRIG_W + 1;
+  localparam int TRIG_PROD_W = TRIG_W + GAIN_W + 1;
+  localparam int PROD_W = SAMPLE_W + TRIG_GAIN_W;
   localparam int COEF_A_W = 15;
   localparam int HORNER_W = 18;
   localparam int SCALE_W = 40;
@@ -49,9 +52,13 @@ module fol_sync
   logic err_valid_r;
   logic signed [NCO_FREQ_W-1:0] freq_r;
 
-  // Derotation
+  // Gain and derotation
+  logic [GAIN_W-1:0] gain_r;
+  logic [GAIN_OCTAVE_W-1:0] gain_octave_r;
   logic signed [TRIG_W-1:0] cos_r;
   logic signed [TRIG_W-1:0] sin_r;
+  logic signed [TRIG_GAIN_W-1:0] cos_gain_r;
+  logic signed [TRIG_GAIN_W-1:0] sin_gain_r;
   logic signed [PROD_W-1:0] prod_rc_r;
   logic signed [PROD_W-1:0] prod_is_r;
   logic signed [PROD_W-1:0] prod_ic_r;
@@ -199,6 +206,40 @@ module fol_sync
   end
 
   // ---------------------------------------------------------------------------
+  // Cycle 0: burst gain from the level estimate
+  // ---------------------------------------------------------------------------
+
+  logic [LEVEL_W-1:0] gain_level;
+  logic [GAIN_OCTAVE_W-1:0] gain_octave;
+  logic [GAIN_FRAC_W-1:0] gain_frac;
+
+  // Find the leading one, counting a level under 16 as 16
+  assign gain_level = (in_r.rec.common.level < LEVEL_W'(1 << GAIN_MSB_MIN)) ? LEVEL_W'(1 << GAIN_MSB_MIN)
+                    : in_r.rec.common.level;
+
+  always_comb begin
+    gain_octave = '0;
+    for (int b = GAIN_MSB_MIN + 1; b < LEVEL_W; b++) begin
+      if (gain_level[b]) begin
+        gain_octave = GAIN_OCTAVE_W'(b - GAIN_MSB_MIN);
+      end
+    end
+  end
+
+  // Take the three bits under the leading one
+  assign gain_frac = GAIN_FRAC_W'(gain_level >> ((GAIN_OCTAVE_W + 1)'(gain_octave) + 1'b1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_r <= '0;
+      gain_octave_r <= '0;
+    end else if (cyc_r == '0) begin
+      gain_r <= gain_table(gain_frac);
+      gain_octave_r <= gain_octave;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Cycle 1: frequency update and table lookup
   // ---------------------------------------------------------------------------
 
@@ -262,17 +303,42 @@ module fol_sync
   end
 
   // ---------------------------------------------------------------------------
-  // Cycles 2 and 3: derotate
+  // Cycle 2: sine and cosine times the gain mantissa
+  // ---------------------------------------------------------------------------
+
+  // Return round(value * gain / 128)
+  function automatic logic signed [TRIG_GAIN_W-1:0] trig_gain(input logic signed [TRIG_W-1:0] value,
+                                                              input logic [GAIN_W-1:0] gain);
+    logic signed [TRIG_PROD_W-1:0] product;
+    product = TRIG_PROD_W'(value) * $signed({1'b0, gain});
+    return TRIG_GAIN_W'((product + TRIG_PROD_W'(1 << (GAIN_ROUND - 1))) >>> GAIN_ROUND);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cos_gain_r <= '0;
+      sin_gain_r <= '0;
+    end else if (cyc_r == CYC_GAIN) begin
+      cos_gain_r <= trig_gain(cos_r, gain_r);
+      sin_gain_r <= trig_gain(sin_r, gain_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycles 3 and 4: derotate, then round at the gain's octave
   // ---------------------------------------------------------------------------
 
   logic signed [PROD_W:0] rot_re;
   logic signed [PROD_W:0] rot_im;
 
   // Return a rounded, saturated 10-bit derotated component
-  function automatic logic signed [DROT_W-1:0] drot_round(input logic signed [PROD_W:0] value);
-    logic signed [  PROD_W:0] shifted;
+  function automatic logic signed [DROT_W-1:0] drot_round(input logic signed [PROD_W:0] value,
+                                                          input logic [GAIN_OCTAVE_W-1:0] octave);
+    logic signed [PROD_W:0] shifted;
     logic signed [DROT_W-1:0] rounded;
-    shifted = (value + (PROD_W + 1)'(1 << 15)) >>> 16;
+    logic [4:0] shift;
+    shift   = 5'(GAIN_SHIFT_MIN) + 5'(octave);
+    shifted = (value + ((PROD_W + 1)'(1) <<< (shift - 1'b1))) >>> shift;
     if (shifted > (PROD_W + 1)'((1 << (DROT_W - 1)) - 1)) begin
       rounded = DROT_W'((1 << (DROT_W - 1)) - 1);
     end else if (shifted < -(PROD_W + 1)'(1 << (DROT_W - 1))) begin
@@ -295,20 +361,20 @@ module fol_sync
       d_r <= '0;
     end else begin
       if (cyc_r == CYC_ROTATE) begin
-        prod_rc_r <= PROD_W'(in_r.sample.re) * PROD_W'(cos_r);
-        prod_is_r <= PROD_W'(in_r.sample.im) * PROD_W'(sin_r);
-        prod_ic_r <= PROD_W'(in_r.sample.im) * PROD_W'(cos_r);
-        prod_rs_r <= PROD_W'(in_r.sample.re) * PROD_W'(sin_r);
+        prod_rc_r <= PROD_W'(in_r.sample.re) * PROD_W'(cos_gain_r);
+        prod_is_r <= PROD_W'(in_r.sample.im) * PROD_W'(sin_gain_r);
+        prod_ic_r <= PROD_W'(in_r.sample.im) * PROD_W'(cos_gain_r);
+        prod_rs_r <= PROD_W'(in_r.sample.re) * PROD_W'(sin_gain_r);
       end
       if (cyc_r == CYC_ROUND) begin
-        d_r.re <= drot_round(rot_re);
-        d_r.im <= drot_round(rot_im);
+        d_r.re <= drot_round(rot_re, gain_octave_r);
+        d_r.im <= drot_round(rot_im, gain_octave_r);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 4: Farrow coefficients and interpolant positions
+  // Cycle 5: Farrow coefficients and interpolant positions
   // ---------------------------------------------------------------------------
 
   logic [TIM_POS_W:0] step;
@@ -370,7 +436,7 @@ module fol_sync
   end
 
   // ---------------------------------------------------------------------------
-  // Cycles 5 to 11: Horner steps on one multiplier per component, then scaling
+  // Cycles 6 to 12: Horner steps on one multiplier per component, then scaling
   // ---------------------------------------------------------------------------
 
   logic [CYC_W-1:0] horner_step;
@@ -505,7 +571,7 @@ module fol_sync
   end
 
   // Build the output token from the slot input and the result registers,
-  // which all hold still from cycle 12 until the next slot has started.
+  // which all hold still from cycle 13 until the next slot has started.
   assign o_tok = tok_next;
 
 `ifndef SYNTHESIS
@@ -518,6 +584,10 @@ module fol_sync
 
   // The interpolant count stays within two per sample
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot |-> o_tok.interp_cnt <= 2'd2);
+
+  // A running slot scales the sine and cosine by a table entry
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   run_r && cyc_r == CYC_ROTATE |-> gain_r >= GAIN_W'(120) && gain_r <= GAIN_W'(218));
 
   // The next interpolant position stays below two samples
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,6 +17,16 @@ package fol_sync_pkg;
   localparam int FARROW_SIXTH = 2731;
   localparam int FARROW_SIXTH_SHIFT = 20;
 
+  // Burst gain T(f) * 2^(8 - p) / 128 from the leading one p of the level
+  // estimate and the three bits f under it. The derotator shifts by 8 + p.
+  localparam int LEVEL_W = 12;
+  localparam int GAIN_W = 8;
+  localparam int GAIN_OCTAVE_W = 3;
+  localparam int GAIN_FRAC_W = 3;
+  localparam int GAIN_MSB_MIN = 4;
+  localparam int GAIN_ROUND = 7;
+  localparam int GAIN_SHIFT_MIN = 8 + GAIN_MSB_MIN;
+
   // Carrier loop narrowing, in symbols after the first error term
   localparam int LOOP_FIRST_ERR = 8;
   localparam int LOOP_NARROW_ONE = 128;
@@ -111,6 +121,22 @@ package fol_sync_pkg;
       7'd62: value = 14'd804;
       7'd63: value = 14'd402;
       default: value = 14'd0;
+    endcase
+    return value;
+  endfunction
+
+  // Gain mantissa, round(3712 / (17 + 2 f)), which is unity for L = 448 to 479
+  function automatic logic [GAIN_W-1:0] gain_table(input logic [GAIN_FRAC_W-1:0] frac);
+    logic [GAIN_W-1:0] value;
+    case (frac)
+      3'd0: value = 8'd218;
+      3'd1: value = 8'd195;
+      3'd2: value = 8'd177;
+      3'd3: value = 8'd161;
+      3'd4: value = 8'd148;
+      3'd5: value = 8'd137;
+      3'd6: value = 8'd128;
+      default: value = 8'd120;
     endcase
     return value;
   endfunction

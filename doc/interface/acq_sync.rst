@@ -315,13 +315,13 @@ coefficient of the best hypothesis is about 2048·M/X, at most 1.
 **5. Candidate aging and commit.** If a candidate was held as read, its age
 becomes ``a = cand_age + 1``. If a = 1, ``cand_plus = M``. If a = 12 and
 either cand_quiet is 0 or ``level`` as read (the restarted value after a
-clean start) is at most 2·F, with F = ``noise >> 4`` as read, the candidate
+clean start) is at most 2·F, with F = ``(noise + 8) >> 4`` as read, the candidate
 is committed (see Detection) and steps 6 and 7 are not run. If a = 12,
 cand_quiet is 1 and ``level`` as read is above 2·F, the candidate is dropped
 (cand_valid = 0) and step 6 runs as if no candidate were held. Step 7 still
 counts the candidate as held as read.
 
-**6. Threshold and capture.** With F = ``noise >> 4`` as read, the sample
+**6. Threshold and capture.** With F = ``(noise + 8) >> 4`` as read, the sample
 crosses the threshold when warm' is 1, fill' is 65 or more, and both
 
 ``M·2^19 >= acq_thr[7:0]·X`` and
@@ -352,7 +352,7 @@ level estimate on the accumulator ``Nx = noise·128 + noise_frac``:
 ``Nx' = Nx + ((2048·L − Nx) >> k)``, ``noise = Nx' >> 7``,
 ``noise_frac = Nx' mod 128``.
 
-With F = ``noise >> 4`` as read, a burst is in sight when warm was 1 as read
+With F = ``(noise + 8) >> 4`` as read, a burst is in sight when warm was 1 as read
 and ``L² > 2·F²``. Then k = 15, so the floor level rises slowly. Otherwise
 ``k = noise_shift`` once warm' is 1 and
 ``k = min(noise_shift, floor(log2(fill')))`` while it is 0.

@@ -266,8 +266,8 @@ async def acq_quiet_candidate_dropped(dut):
     await drv.start()
     commit_age = fe.ACQ_HOLD
 
-    # Seed 17 captures the weak peak with L^2 <= 2 F^2, seed 16 with the level already above that
-    for seed, dropped in ((17, True), (16, False)):
+    # Seed 17 captures the weak peak with L^2 <= 2 F^2, seed 15 with the level already above that
+    for seed, dropped in ((17, True), (15, False)):
         rng = np.random.default_rng(seed)
         weak, _ = fe_unit.burst_samples(rng, cfg, 600, 200.0, 0.005, 0.4, esn0_db=2.0)
         strong, _ = fe_unit.burst_samples(rng, cfg, 600, 264.0, -0.01, 1.9, esn0_db=None, amplitude=25.0)
