@@ -140,6 +140,14 @@ async def sync_gain_steps(dut):
                 h1 = fe.unpack_iq10(fe.SYNC_SLICE.unpack(fe.sync_slice(fe.rec_view(got.rec)))["h1"])
                 saturated += any(abs(part) >= 511 for part in h1)
         dut._log.info("gain step T = %d, e = %d: levels %d to %d checked", table, exponent, members[0], members[-1])
+
+    # Drive full-scale corners at the largest gain, where the sum of products is widest
+    for n, x in enumerate([(2047, 2047), (-2048, -2048), (2047, -2048), (-2048, 2047)]):
+        for phase in (0x200000, 0x600000, 0xA00000, 0xE00000):
+            st = fe.SYNC_SLICE.unpack(random_slice(rng))
+            st.update(phase=phase)
+            rec = track_rec(fe.SYNC_SLICE.pack(st), level=16, err_valid=0)
+            await check_slot(drv, cfg, fe.sample_token(3, x[0], x[1], rec), f"full scale {n} phase {phase:#x}")
     dut._log.info("gain steps: %d steps, %d derotated samples at the rail", len(levels), saturated)
     assert len(levels) == 56 and saturated > 0
 
