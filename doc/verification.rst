@@ -122,15 +122,14 @@ table lists what was found and changed.
      - A header with the indices of ``CNT_DETECT`` and
        ``CNT_FALSE_ALARM`` swapped fails ``test_regmap.py``.
 
-The eight expected failures fail on the present design for the reasons
+The four expected failures fail on the present design for the reasons
 their marks give. In each the design matches the model bit for bit, and
-only the model's outcome misses the requirement: ``weak_behind_strong``
-decodes the weak burst of channel 54 with CRC_FAIL, the two
-``preamble_like_noise`` cases verify the noise behind one preamble (17 of
-18 detections refused on channel 23, or 16 of 17 on channel 121) and
-decode it with CRC_FAIL, ``false_candidate`` verifies the decoy on channel
-80 and loses the burst, and ``false_commit_ahead`` makes no job on channel
-82.
+only the model's outcome misses the requirement: ``preamble_like_noise_second``
+verifies the noise behind one preamble and decodes it with CRC_FAIL, and
+``false_commit_ahead`` makes no job on channel 82, in both builds.
+``weak_behind_strong``, ``preamble_like_noise`` and ``false_candidate``
+failed the same way before the burst gain of fol_sync and the floor rules
+of fol_acq and pass with them.
 
 The other tests take every expected value from the model, the stimulus or
 the specification. The faults below were run on one test each in the

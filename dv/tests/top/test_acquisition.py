@@ -461,21 +461,14 @@ def expected_failure(testcase, reason):
 
 NOISE_VERIFIED = ("verification passes the noise behind one of the 18 preambles that have no lead and makes a job, "
                   "in the model too")
-DECOY_VERIFIED = ("fade compensation fits the noise behind the decoy preamble, verification passes it and makes a job, "
-                  "and the burst behind it is lost, in the model too")
 LOST_BEHIND_DECOY = ("the decoy is committed before the real preamble peaks and refused only after that preamble has "
                      "passed, so the burst is lost, in the model too")
-WEAK_CRC_FAIL = ("the weak burst is detected and spilled as in the model, but the model decodes it with CRC_FAIL "
-                 "too, so the required OK completion is missing")
-FULL_TESTS = ["weak_burst", "guard_range_edges", "refused_then_edge",
-              expected_failure("weak_behind_strong", WEAK_CRC_FAIL),
-              expected_failure("preamble_like_noise", NOISE_VERIFIED),
+FULL_TESTS = ["weak_burst", "guard_range_edges", "refused_then_edge", "weak_behind_strong", "preamble_like_noise",
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED),
-              expected_failure("false_candidate", DECOY_VERIFIED), "false_candidate_near",
+              "false_candidate", "false_candidate_near",
               expected_failure("false_commit_ahead", LOST_BEHIND_DECOY), "foreign_lead_refused"]
 LEAN_TESTS = ["weak_burst", "guard_range_edges", "refused_then_edge",
-              "weak_behind_strong",
-              expected_failure("preamble_like_noise", NOISE_VERIFIED),
+              "weak_behind_strong", "preamble_like_noise",
               expected_failure("preamble_like_noise_second", NOISE_VERIFIED),
               "false_candidate", "false_candidate_near",
               expected_failure("false_commit_ahead", LOST_BEHIND_DECOY), "foreign_lead_refused"]

@@ -296,27 +296,24 @@ document (sections Early commits and Burst gain).
   committed and blinds the channel as a false commit. `make link-acq-early`
   counts such a commit as early and expects about 0.5 of them per run on
   its 1,000 clean starts. It found none on its default seed.
-- Five top-level acquisition tests in `test_acquisition.py` are strict
-  expected failures, because the model gives the same outcome. Each must
-  fail with `ModelOutcomeMiss`, which it raises only when the design
-  matched the model in every check, so any other failure fails it
-  (verification document, section Top-level testbench). In
-  `weak_behind_strong` (default build only) the weak burst one minimum guard
-  behind a burst 19.2 dB stronger is detected and spilled exactly as in the
-  model, but the model decodes it with CRC_FAIL, so the completion that the
-  test requires to be OK is missing.
-  `preamble_like_noise` and `preamble_like_noise_second` (both builds) send
-  18 preambles that have no lead, and verification passes the noise behind
-  one of them, which makes a job that fails its CRC. Over seeds 40 to 63 of
-  this stimulus the model made 28 such jobs from 830 detections in the two
-  builds, within the 5 % of noise commits that verify in the detection
-  budget. In `false_candidate` (default build only) the same happens to a
-  copy of the preamble at half amplitude 140 samples ahead of a burst at
-  Es/N0 = 14 dB, and the burst behind it is lost. In `false_commit_ahead`
-  (both builds) such a copy 60 samples ahead is committed before the real
-  preamble peaks and refused only after that preamble has passed, so the
-  burst is lost. `refused_then_edge` failed the same way before the floor
-  rule of review row F1 and passes with it.
+- Two top-level acquisition tests in `test_acquisition.py` are strict
+  expected failures in both builds, because the model gives the same
+  outcome. Each must fail with `ModelOutcomeMiss`, which it raises only when
+  the design matched the model in every check, so any other failure fails
+  it (verification document, section Top-level testbench).
+  `preamble_like_noise_second` sends 18 preambles that have no lead, and
+  verification passes the noise behind one of them, which makes a job that
+  fails its CRC. Over seeds 40 to 63 of this stimulus the model made 28 such
+  jobs from 830 detections in the two builds, before the burst gain, within
+  the 5 % of noise commits that verify in the detection budget. In
+  `false_commit_ahead` a copy of the preamble at half amplitude 60 samples
+  ahead of a burst is committed before the real preamble peaks and refused
+  only after that preamble has passed, so the burst is lost.
+  `weak_behind_strong` and `false_candidate` in the default build and
+  `preamble_like_noise` in both builds were strict expected failures too and
+  pass with the burst gain and the floor rules of the architecture document
+  (sections Early commits and Burst gain). `refused_then_edge` failed the
+  same way before the floor rule of review row F1 and passes with it.
 - The unit tests of fol_acq check every token against the model with the
   two-stage rules. The tests of the removed rules (the lead check on the
   2-bit history and its loudness rule) went with them, and preamble-like
