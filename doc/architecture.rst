@@ -383,12 +383,15 @@ so the products are 12 × 16 bits. Their sum needs 28 bits signed for a
 full-scale sample on both components (at most 8.08e7) and is held in 29. It is applied ahead of the 10-bit rounding
 of the derotated sample, so a weak burst gains resolution from the 16-bit
 products and not just a shifted copy of its coarse samples. fol_sync finds
-the leading one and looks up T in cycle 0 from the slot input, scales the
-sine and cosine with two 15 × 8 multipliers in a new cycle 2, forms the
-four products in cycle 3 and rounds, shifts by one of seven amounts and
-saturates in cycle 4. The Farrow stages move one cycle later, so the output
-token is final from cycle 13 of 20. No divider is involved, because T is a
-constant table over the mantissa of L.
+the leading one and looks up T in cycle 0 from the slot input. One 15 × 8
+multiplier scales the cosine in cycle 2 and the sine in cycle 3. Two
+12 × 16 multipliers form the cosine products in cycle 3 and the sine
+products in cycle 4, in place of the four multipliers of one cycle before
+the gain, and cycle 5 rounds, shifts by one of seven amounts and saturates.
+The Farrow stages move two cycles later, so the output token is final from
+cycle 14 of 20. No divider is involved, because T is a constant table over
+the mantissa of L. Sharing the multipliers keeps the front end inside its
+cell budget (section Area).
 
 The resolution comes from the loops and the window. fol_mf divides its
 carrier and timing error terms by amp, its running mean of the symbol

@@ -14,15 +14,17 @@ module fol_sync
 
   localparam int CYC_W = SLOT_CNT_W;
   localparam logic [CYC_W-1:0] CYC_FREQ = CYC_W'(1);
-  localparam logic [CYC_W-1:0] CYC_GAIN = CYC_W'(2);
-  localparam logic [CYC_W-1:0] CYC_ROTATE = CYC_W'(3);
-  localparam logic [CYC_W-1:0] CYC_ROUND = CYC_W'(4);
-  localparam logic [CYC_W-1:0] CYC_COEF = CYC_W'(5);
-  localparam logic [CYC_W-1:0] CYC_HORNER_FIRST = CYC_W'(6);
-  localparam logic [CYC_W-1:0] CYC_HORNER_LAST = CYC_W'(11);
-  localparam logic [CYC_W-1:0] CYC_SCALE_0 = CYC_W'(9);
-  localparam logic [CYC_W-1:0] CYC_SCALE_1 = CYC_W'(12);
-  localparam logic [CYC_W-1:0] CYC_OUT = CYC_W'(13);
+  localparam logic [CYC_W-1:0] CYC_GAIN_COS = CYC_W'(2);
+  localparam logic [CYC_W-1:0] CYC_GAIN_SIN = CYC_W'(3);
+  localparam logic [CYC_W-1:0] CYC_ROTATE_COS = CYC_W'(3);
+  localparam logic [CYC_W-1:0] CYC_ROTATE_SIN = CYC_W'(4);
+  localparam logic [CYC_W-1:0] CYC_ROUND = CYC_W'(5);
+  localparam logic [CYC_W-1:0] CYC_COEF = CYC_W'(6);
+  localparam logic [CYC_W-1:0] CYC_HORNER_FIRST = CYC_W'(7);
+  localparam logic [CYC_W-1:0] CYC_HORNER_LAST = CYC_W'(12);
+  localparam logic [CYC_W-1:0] CYC_SCALE_0 = CYC_W'(10);
+  localparam logic [CYC_W-1:0] CYC_SCALE_1 = CYC_W'(13);
+  localparam logic [CYC_W-1:0] CYC_OUT = CYC_W'(14);
   localparam logic [CYC_W-1:0] CYC_LAST = CYC_W'(SLOT_CYCLES - 1);
 
   localparam int TRIG_GAIN_W = TRIG_W + 1;
@@ -303,8 +305,10 @@ module fol_sync
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 2: sine and cosine times the gain mantissa
+  // Cycles 2 and 3: cosine, then sine, times the gain mantissa
   // ---------------------------------------------------------------------------
+
+  logic signed [TRIG_W-1:0] trig_in;
 
   // Return round(value * gain / 128)
   function automatic logic signed [TRIG_GAIN_W-1:0] trig_gain(input logic signed [TRIG_W-1:0] value,
@@ -314,22 +318,36 @@ module fol_sync
     return TRIG_GAIN_W'((product + TRIG_PROD_W'(1 << (GAIN_ROUND - 1))) >>> GAIN_ROUND);
   endfunction
 
+  assign trig_in = (cyc_r == CYC_GAIN_COS) ? cos_r : sin_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cos_gain_r <= '0;
       sin_gain_r <= '0;
-    end else if (cyc_r == CYC_GAIN) begin
-      cos_gain_r <= trig_gain(cos_r, gain_r);
-      sin_gain_r <= trig_gain(sin_r, gain_r);
+    end else begin
+      if (cyc_r == CYC_GAIN_COS) begin
+        cos_gain_r <= trig_gain(trig_in, gain_r);
+      end
+      if (cyc_r == CYC_GAIN_SIN) begin
+        sin_gain_r <= trig_gain(trig_in, gain_r);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Cycles 3 and 4: derotate, then round at the gain's octave
+  // Cycles 3 to 5: derotate on two multipliers, cosine products first, then
+  // round at the gain's octave
   // ---------------------------------------------------------------------------
 
+  logic signed [TRIG_GAIN_W-1:0] rot_trig;
+  logic signed [PROD_W-1:0] prod_re;
+  logic signed [PROD_W-1:0] prod_im;
   logic signed [PROD_W:0] rot_re;
   logic signed [PROD_W:0] rot_im;
+
+  assign rot_trig = (cyc_r == CYC_ROTATE_COS) ? cos_gain_r : sin_gain_r;
+  assign prod_re  = PROD_W'(in_r.sample.re) * PROD_W'(rot_trig);
+  assign prod_im  = PROD_W'(in_r.sample.im) * PROD_W'(rot_trig);
 
   // Return a rounded, saturated 10-bit derotated component
   function automatic logic signed [DROT_W-1:0] drot_round(input logic signed [PROD_W:0] value,
@@ -360,11 +378,13 @@ module fol_sync
       prod_rs_r <= '0;
       d_r <= '0;
     end else begin
-      if (cyc_r == CYC_ROTATE) begin
-        prod_rc_r <= PROD_W'(in_r.sample.re) * PROD_W'(cos_gain_r);
-        prod_is_r <= PROD_W'(in_r.sample.im) * PROD_W'(sin_gain_r);
-        prod_ic_r <= PROD_W'(in_r.sample.im) * PROD_W'(cos_gain_r);
-        prod_rs_r <= PROD_W'(in_r.sample.re) * PROD_W'(sin_gain_r);
+      if (cyc_r == CYC_ROTATE_COS) begin
+        prod_rc_r <= prod_re;
+        prod_ic_r <= prod_im;
+      end
+      if (cyc_r == CYC_ROTATE_SIN) begin
+        prod_rs_r <= prod_re;
+        prod_is_r <= prod_im;
       end
       if (cyc_r == CYC_ROUND) begin
         d_r.re <= drot_round(rot_re, gain_octave_r);
@@ -374,7 +394,7 @@ module fol_sync
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 5: Farrow coefficients and interpolant positions
+  // Cycle 6: Farrow coefficients and interpolant positions
   // ---------------------------------------------------------------------------
 
   logic [TIM_POS_W:0] step;
@@ -436,7 +456,7 @@ module fol_sync
   end
 
   // ---------------------------------------------------------------------------
-  // Cycles 6 to 12: Horner steps on one multiplier per component, then scaling
+  // Cycles 7 to 13: Horner steps on one multiplier per component, then scaling
   // ---------------------------------------------------------------------------
 
   logic [CYC_W-1:0] horner_step;
@@ -571,7 +591,7 @@ module fol_sync
   end
 
   // Build the output token from the slot input and the result registers,
-  // which all hold still from cycle 13 until the next slot has started.
+  // which all hold still from cycle 14 until the next slot has started.
   assign o_tok = tok_next;
 
 `ifndef SYNTHESIS
@@ -587,7 +607,7 @@ module fol_sync
 
   // A running slot scales the sine and cosine by a table entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   run_r && cyc_r == CYC_ROTATE |-> gain_r >= GAIN_W'(120) && gain_r <= GAIN_W'(218));
+                   run_r && cyc_r == CYC_ROTATE_COS |-> gain_r >= GAIN_W'(120) && gain_r <= GAIN_W'(218));
 
   // The next interpolant position stays below two samples
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

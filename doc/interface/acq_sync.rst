@@ -699,8 +699,9 @@ is read, so that a commit can never find the copy free
 after a channel has taken it. ``o_evt_detect`` is asserted in cycle 18.
 
 fol_sync updates the loops and finds the gain in cycles 0 and 1, scales
-the sine and cosine in cycle 2, derotates with four multipliers in cycles 3
-and 4 and runs the Horner steps of the two interpolants on one multiplier
-per component in cycles 6 to 11. Its output token is final from cycle 13.
+the cosine and then the sine on one multiplier in cycles 2 and 3, forms the
+derotation products on two multipliers in cycles 3 and 4, rounds in cycle 5
+and runs the Horner steps of the two interpolants on one multiplier per
+component in cycles 7 to 12. Its output token is final from cycle 14.
 
 Neither unit keeps any per-channel state between slots.

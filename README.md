@@ -124,7 +124,7 @@ These targets run outside CI:
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
-| `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers |
+| `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers, 23 minutes on 2 workers of a busy machine |
 | `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
 | `make link-level` | received, missed and failed K = 64 bursts per input amplitude over the input range (32 to 1,024 LSB in half-octave steps) at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, each amplitude judged against 512 LSB by a paired test, with the gain, the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0 | 11 minutes on 3 workers of a busy machine |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | 20 minutes on two cores of an idle machine and 31 minutes on a busy one (`NUM_CORES=1`) |
@@ -189,7 +189,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
 | Slips of detected bursts at ideal synchronization plus 0.5 dB | at most 1e-4 | K = 1,024: 2.9e-2 in the default build (57 of 1,951) and 1.9e-2 in the lean build (36 of 1,919). K = 64: 2.1e-2 (43 of 2,003) and 1.8e-2 (37 of 2,001). Missed | `make link-sync` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
-| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
+| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.172, 0.155 and 0.623 against 0.195, 0.347 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.180, 0.310 and 0.890. Measured with the burst gain (0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922 before it) | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in the default build, where the check is made. The lean build hits 37, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
@@ -336,8 +336,8 @@ document (sections Early commits and Burst gain).
   for time before their span of 5 dB. The two loop schedules tried against
   the slips are described in the bullet on slips above.
 - In Clarke fading at fd·T 0.001 the default build is not clearly better
-  than the lean build. With its recommended setting it lost 74 of 400
-  bursts against 76, a difference of 0.005 where 0.055 counts as clear
+  than the lean build. With its recommended setting it lost 69 of 400
+  bursts against 78, a difference of 0.023 where 0.055 counts as clear
   (`make link-fade`). At fd·T 0.01 the recommended setting is clearly
   better, but it still loses 62.5 % of the bursts. fol_fade holds its
   estimate between pilot groups, which lie 36 symbols apart, while the fade
@@ -345,6 +345,18 @@ document (sections Early commits and Burst gain).
   the groups is a recorded deviation (architecture document, section
   Deviations). The recommended settings were found for the default profile
   (D = 32, P = 4) only.
+- The burst gain is fixed at detection from the level of the preamble. A
+  burst whose preamble sits in a deep fade gets a large gain, and when the
+  fade later rises the interpolants grow with it. With the preamble 10 dB
+  under the mean of a 512 LSB burst at Es/N0 10 dB and a later rise of
+  5 dB over the mean, fol_fade's estimate saturates and the history of the
+  default build clips by a factor of about 12, which by estimate raises the
+  phase gain per carrier update to about 0.75, over the stability limit of
+  0.255. `make link-fade` shows no loss from the gain (burst error rates
+  within 0.013 of those without it at every spread), but the case was not
+  simulated on its own. Re-deriving the gain at each pilot group from
+  fol_fade's estimate, or a cap per profile, is the proposed fix, not made
+  (design review row G1).
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons, are only port bits. Seven port bits in each build never toggle,
   because no transfer of the interface section drives them
