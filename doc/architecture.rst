@@ -610,6 +610,14 @@ the verification term. fol_sync and fol_fade change only in their mode
 decode. The cell counts have not been measured, because the RTL is not
 written yet.
 
+The burst gain adds to fol_sync a leading-one detector, the table of T, one
+15 × 8 multiplier shared by the cosine and the sine, a seven-way rounding
+shift and one more bit on the derotation products. It pays for them by
+forming the four derotation products on two multipliers over two cycles.
+``make synth-unit`` gives 20,687 cells for fol_sync against 20,662 before,
+and 33,981 cells for fol_acq against 33,358 (synthesis document, section
+Front-end budget).
+
 Measured results
 ~~~~~~~~~~~~~~~~
 

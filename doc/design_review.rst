@@ -23,7 +23,9 @@ against the RTL. The rows I belong to the reset schedule of the intake, which
 was changed after a fault found in the built design. The rows I2 to I7 come
 from the review of the first proposed fix, which used aged requests, and were
 answered by the schedule that was built. The rows I8 on come from a second
-review of the schedule as built. Each row
+review of the schedule as built. The rows G belong to the input range, the
+burst gain of fol_sync and the unbiased floor level of fol_acq, reviewed
+before their RTL was written. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -798,3 +800,43 @@ listed in the README's known issues.
      - low
      - Texts corrected, and the test model takes no copy from the idle record. No cover point was added. The existing cover files have none for fol_ingress, fol_spill's is bound in the spill unit tests and at the top level, none of which was shown to reach the case, and ``make coverage`` fails on an unhit point. Instead the restart load cases count such samples by distance and fail without one, and ``restart_group_after_enable`` also fails without one a single slot behind.
      - ``test_ingress`` and ``test_ingress_reset_load`` (``restart_group_after_enable``, ``restart_all_in_groups``), both builds
+   * - G1
+     - A faded burst in the default build: the preamble sits 10 dB under the mean of a 512 LSB burst at Es/N0 10 dB, so L = 159 and G = 3.05. When the fade rises 5 dB over the mean, the interpolant is 11,100, fol_fade's estimate saturates and the history clips by a factor of 12, which raises the carrier error slope so far that the phase gain per update reaches 0.75 against the stability limit of 0.255.
+     - high
+     - Not fixed. With the gain, ``make link-fade`` gives burst error rates of 0.172, 0.155 and 0.623 in the default build with the recommended setting and 0.195, 0.347 and 0.922 in the lean build at fd·T 0.001, 0.003 and 0.01, against 0.185, 0.152, 0.625 and 0.190, 0.340, 0.922 without it, so no loss shows on the fading target. A burst whose preamble sits in a deep fade was not simulated on its own. Re-deriving the gain at each pilot group from fol_fade's estimate, or a cap per profile, is the proposed fix, and the README lists the case as a known issue.
+     - ``make link-fade`` on the model with the gain
+   * - G2
+     - The stated spread of the level was the table's alone and wrong (436 to 491, not 480). The noise of L (about 7 % RMS at 0.8 dB), the share of noise in L (1.0 to 1.6 from 0.8 to 30 dB) and the carrier phase (about 7 %) widen it to a factor of about 2, the same as a power-of-two gain.
+     - medium
+     - The architecture's section Burst gain lists the four parts and the band of 436 to 491, and gives the worst phase gain per update with the clipping of the default build at high SNR, about 0.11 against 0.255. The table resolution adds 1.12 where a power of two would add up to 2.
+     - ``test_burst_gain_keeps_every_level_in_its_band`` in ``dv/tests/model`` (band of every level estimate), ``make link-level``
+   * - G3
+     - A noise crossing 7 to 52 samples ahead of a strong burst is committed, because the drop rule needs L > 2·F within the hold. At the budget's rate of about 8e-6 per sample, ``make link-acq-early`` expects 0.53 such commits per run on its 1,000 clean starts (P of at least one 41 %), so its target of none is met by chance on any one seed.
+     - medium
+     - Not fixed. A rule cannot tell a noise crossing before the burst from a burst, and the earlier floor hid these only at small absolute noise levels, where it also lost weak bursts. The architecture's section Early commits gives the rate, and the README lists it as a known issue. The check was run on two seeds and is not changed.
+     - ``make link-acq-early`` (seeds 1 and 2, no early commit in 4,000 bursts)
+   * - G4
+     - F = noise >> 4 and the integer L still leave F about 1 LSB under the mean of L, so the strong-signal floor at the commit is 0.163 at 32 LSB and 0.169 at 24 LSB against 0.146 at 512 LSB at Es/N0 0.8 dB.
+     - medium
+     - F is taken rounded, ``(noise + 8) >> 4``, in steps 5 to 7 (one adder in fol_acq). The fraction bits of L were not added to the floor product, because they widen the shared multiplier's operands. What remains comes from the integer L. In ``make link-level`` at Es/N0 0.8 dB the median floor at the commit is 0.193 at 32 LSB against 0.181 at 512 LSB (0.205 with F rounded down, 0.28 at 24 LSB before the change), and the same 2 of 128 bursts get no commit at every amplitude from 32 to 1,024 LSB in both builds.
+     - ``make link-level`` (strong-signal floor at the commit per amplitude), ``acq_quiet_candidate_dropped`` and the other cases of ``dv/tests/acq``
+   * - G5
+     - The area section said fol_sync changes only in its mode decode, while the gain adds a leading-one detector, a table, two 15 × 8 multipliers, a seven-way shift and wider derotation products, none of it counted against the front-end cap of 111,993 cells.
+     - medium
+     - The first RTL took 22,822 cells in fol_sync against 20,662 before. The gain multiplier now serves the cosine and the sine in two cycles and two derotation multipliers replace four, so fol_sync takes 20,687 cells with 929.2 ps of slack, and fol_acq grows from 33,358 to 33,981 cells. The architecture's section Area and the synthesis document give the figures. ``make synth`` was not run, so the front-end total of about 110,783 cells against the cap of 111,993 is an estimate from the unit runs.
+     - ``make synth-unit UNIT=fol_sync`` and ``UNIT=fol_acq`` before and after
+   * - G6
+     - At 1,024 LSB and Es/N0 0.8 dB about 16 % of the samples have a component at full scale, while the interface said noise peaks reach full scale only above the range. L reaches 1,024 and more there, so e runs down to −2, not −1.
+     - low
+     - The interface's section Input level states the clipped share and that the figures include it, and the architecture gives e from 4 to −2.
+     - ``make link-level`` (1,024 LSB at 0.8 dB in both builds)
+   * - G7
+     - The ideal-synchronization path takes L as the mean magnitude over the preamble, while fol_acq's running average reads a few per cent lower (about 297 against 318 at 512 LSB and 30 dB), so the two can fall into neighbouring table entries, 12 % apart.
+     - low
+     - Not changed. The reference is used near BER 1e-4, where the burst sits near the nominal level, and running the acquisition's recursion would need the noise ahead of the burst, which the ideal path does not have. The architecture states the difference. Its effect on ``make link-fixed`` was not measured.
+     - ``test_mf_batch.py`` in ``dv/tests/model`` (the batch and the one-burst reference paths agree bit for bit)
+   * - G8
+     - The width of the derotation sum was not given. A full-scale sample on both components at T = 218 and e = 4 gives up to 8.08e7, which needs 28 bits signed.
+     - low
+     - The architecture states 12 × 16-bit products and a 29-bit sum. The unit test drives samples up to full scale at every gain step, including the largest gain.
+     - ``sync_gain_steps`` in ``dv/tests/sync``

@@ -755,6 +755,50 @@ matches the model on every output token:
   holds still for the whole slot, instead of being copied into a 416-bit
   register in cycle 0. Only the 4-bit code of the new sample is registered.
 
+The burst gain of fol_sync and the floor rules of fol_acq (architecture
+document, sections Burst gain and Early commits) were measured the same way,
+by ``make synth-unit`` in the default build on the RTL before and after the
+change. ``make synth`` was not run on them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 15 15 15 15
+
+   * - Unit
+     - Cells before
+     - Cells after
+     - Cell area before (µm²)
+     - Cell area after (µm²)
+     - Slack before (ps)
+     - Slack after (ps)
+   * - fol_sync
+     - 20,662
+     - 20,687
+     - 2,604.8
+     - 2,604.1
+     - 902.1
+     - 929.2
+   * - fol_acq
+     - 33,358
+     - 33,981
+     - 4,171.8
+     - 4,258.2
+     - 488.8
+     - 529.8
+
+fol_sync gains 47 flops. As first written, with two 15 × 8 multipliers for
+the sine and cosine and four 12 × 16 derotation multipliers in one cycle, it
+took 22,822 cells (2,842.7 µm², 830.4 ps of slack), which would have used
+the whole margin of the front-end budget. One gain multiplier now serves
+the cosine and the sine in two cycles, and two derotation multipliers form
+the cosine products and then the sine products, so the unit is back to its
+size before the gain. fol_acq grows by 623 cells, about the spread between
+runs of unchanged RTL, for the variable shift on the wide floor
+accumulator, the rounding of the floor level and the drop test. Added to
+the ``make synth`` figures above, the two changes leave the four units at
+about 110,783 cells, 1,210 within the budget, an estimate and not a
+measurement.
+
 Area review
 ~~~~~~~~~~~
 

@@ -126,7 +126,7 @@ These targets run outside CI:
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
 | `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers, 23 minutes on 2 workers of a busy machine |
 | `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
-| `make link-level` | received, missed and failed K = 64 bursts per input amplitude over the input range (32 to 1,024 LSB in half-octave steps) at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, each amplitude judged against 512 LSB by a paired test, with the gain, the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0 | 11 minutes on 3 workers of a busy machine |
+| `make link-level` | received, missed and failed K = 64 bursts per input amplitude over the input range (32 to 1,024 LSB in half-octave steps) at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, each amplitude judged against 512 LSB by a paired test, with the gain, the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0 | 11 minutes on 3 workers and 28 minutes on 2 workers of a busy machine |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | 20 minutes on two cores of an idle machine and 31 minutes on a busy one (`NUM_CORES=1`) |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
 | `make pins` | input and output bits of every unit as its own top, from Yosys | under a minute |
@@ -237,9 +237,13 @@ received only at 32 LSB) against the limit of 1.25e-3. At 10 dB no burst is
 missed or fails at any amplitude. At 0.8 dB a K = 64 burst lies at Eb/N0
 6.6 dB, under the 7.3 dB at which ideal synchronization reaches BER 1e-4,
 so some bursts fail at every level and only the paired test is judged
-there. The measurements were made on the bit-exact model with the burst
-gain of fol_sync and the floor and candidate rules of the architecture
-document (sections Early commits and Burst gain).
+there. The median strong-signal floor at the commit at 0.8 dB is 0.193 at
+32 LSB against 0.181 at 512 LSB, where it was 0.28 at 24 LSB before the
+floor rules, and the same 2 of 128 bursts get no commit at every amplitude.
+The measurements were made on the bit-exact model with the burst gain of
+fol_sync and the floor and candidate rules of the architecture document
+(sections Early commits and Burst gain), in 28 minutes on 2 workers of a
+busy machine.
 
 ## Known issues
 
