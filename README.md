@@ -35,6 +35,9 @@ one interrupt. The RTL is SystemVerilog for one 320 MHz clock on ASAP7.
   estimate, a 12-sample candidate hold, and verification of the lead symbols
   at full precision in fol_mf. Coarse timing and frequency come from
   parabolas, the phase by CORDIC.
+- A gain per burst in the derotator, from the level estimate taken at
+  detection in eighth-octave steps, so that every burst from 32 to 1,024 LSB
+  is received as at the nominal level.
 - NCO derotation, cubic Farrow interpolation, decision-directed carrier and
   timing loops with a Doppler-rate integrator, and a carrier loop that narrows
   as the burst goes on.
