@@ -380,9 +380,10 @@ The gain multiplies the sine and cosine of the NCO before the derotation
 products, ``c' = (COS·T + 64) >> 7``, and the sum of products is rounded and
 shifted by 16 − e instead of 16. c' reaches 27,902 and needs 16 bits signed,
 so the products are 12 × 16 bits. Their sum needs 28 bits signed for a
-full-scale sample on both components (at most 8.08e7) and is held in 29. It is applied ahead of the 10-bit rounding
-of the derotated sample, so a weak burst gains resolution from the 16-bit
-products and not just a shifted copy of its coarse samples. fol_sync finds
+full-scale sample on both components (at most 8.08e7) and is held in 29.
+The gain is applied ahead of the 10-bit rounding of the derotated sample,
+so a weak burst gains resolution from the 16-bit products and not just a
+shifted copy of its coarse samples. fol_sync finds
 the leading one and looks up T in cycle 0 from the slot input. One 15 × 8
 multiplier scales the cosine in cycle 2 and the sine in cycle 3. Two
 12 × 16 multipliers form the cosine products in cycle 3 and the sine
@@ -431,7 +432,7 @@ low end and up to about 1.7 times nominal in the lean build the history
 does not clip, and the slope stays that of the nominal level. At the top of
 the default build, behind fol_fade, the premultiplied sample reaches about
 6,400 against the 3,712 at which the history clips, and the error slope
-rises by about 1.7. The phase gain per update of the first carrier stage
+rises by about 1.7 by estimate. The phase gain per update of the first carrier stage
 (2^-4 at ``carrier_kp`` = 4) then reaches about 0.11, a factor of 2.4 under
 the stability limit of about 0.255 that the loop delay sets (section Loops
 and slips). That happens only at high SNR, where the loop noise is small.
