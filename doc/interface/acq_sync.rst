@@ -572,8 +572,8 @@ is still followed by the second-order part of the loop, with a phase lag of
 about drift/2^(1 − ki) cycle.
 
 **2. Derotation and gain.** The burst's gain comes from L = ``level``. With
-L' = max(L, 16), p the bit position of the leading one of L' (4 to 10) and
-f = bits p − 1 to p − 3 of L', the gain is T(f)·2^e/128 with e = 8 − p and
+L' = max(L, 16), p the bit position of the leading one of L' (4 to 11) and
+f = bits p − 1 to p − 3 of L', the gain is G = T(f)·2^e/128 with e = 8 − p and
 T(f) = round(3712/(17 + 2f)):
 
 .. list-table::
@@ -606,8 +606,8 @@ of a rounding tie), ``c = (COS(idx)·T(f) + 64) >> 7``,
 ``d_re = sat_10((x_I·c + x_Q·s + 2^(r−1)) >> r)``,
 ``d_im = sat_10((x_Q·c − x_I·s + 2^(r−1)) >> r)``.
 
-G·L lies between 436 and 491 for every L, so the derotated sample has about
-the same level for every burst. A burst at 512 LSB and Es/N0 0.8 dB has L
+G·L lies between 436 and 491 for every L from 16 to 2,047, so the derotated
+sample has about the same level for every burst. A burst at 512 LSB and Es/N0 0.8 dB has L
 near 464 and gets T = 128 and e = 0, which leaves the derotated sample at a
 quarter of the input.
 
