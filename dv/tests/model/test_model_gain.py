@@ -3,7 +3,6 @@
 import math
 
 import numpy as np
-import pytest
 
 from model import frontend
 
@@ -21,9 +20,6 @@ GAIN_MAX = 27.25
 GAIN_LEVEL_RANGE = (436, 491)
 
 SAMPLES_PER_CODE = 3
-
-NO_GAIN = pytest.mark.xfail(strict=True, reason="the model derotates every burst at a gain of 1 and has no sync_gain")
-
 
 def table_entry(f):
     """T(f) = round(3712 / (17 + 2f)), by integer arithmetic with ties away from zero."""
@@ -86,7 +82,6 @@ def test_table_from_formula():
     assert table == [int(math.floor(3712 / (17 + 2 * f) + 0.5)) for f in range(8)]
 
 
-@NO_GAIN
 def test_model_gain_every_level_code():
     """The model's gain equals the rule's for every code of the 12-bit level field."""
     differ = []
@@ -109,7 +104,6 @@ def test_gain_range():
     assert gain_of(464) == (128, 0)
 
 
-@NO_GAIN
 def test_model_derotation_every_level_code():
     """fol_sync's derotation in the model equals the rule's for random samples and phases at every level code."""
     rng = np.random.default_rng(7)

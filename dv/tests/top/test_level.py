@@ -2,13 +2,12 @@
 
 import cocotb
 import numpy as np
-import pytest
 
 from fe_checks import ChannelPlan
 from model import burst
 from test_acquisition import AcqPart, AcquisitionCase
 from test_frontend import profile_with
-from top_env import ModelOutcomeMiss, top_entries
+from top_env import top_entries
 
 # Complex-envelope amplitudes at the two edges of the level range, in LSB of the 12-bit samples
 LOW_LEVEL = 32.0
@@ -72,14 +71,6 @@ async def low_behind_high(dut):
 
 
 # pytest entry points
-def expected_failure(testcase, reason):
-    """A case that must fail on the model's own outcome alone; any other failure fails it."""
-    return pytest.param(testcase, marks=pytest.mark.xfail(strict=True, raises=ModelOutcomeMiss, reason=reason))
-
-
-NO_LEVEL_GAIN = ("without a per-burst gain the model itself decodes a 32 LSB burst with CRC_FAIL, so the required "
-                 "OK completion is missing")
-TESTS = [expected_failure("low_level", NO_LEVEL_GAIN), "high_level",
-         expected_failure("low_behind_high", NO_LEVEL_GAIN)]
+TESTS = ["low_level", "high_level", "low_behind_high"]
 
 test_level, test_level_lean = top_entries("test_level", TESTS)

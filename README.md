@@ -467,14 +467,6 @@ busy machine.
   1,600 to 2,000 cycles, not run), completes normally instead of as ABORTED.
   The ingress load tests check the pick bounds, and no top-level test runs a
   group reset at full load with a burst ending at the request.
-- The top-level tests `test_level.py::low_level` and `low_behind_high` (both
-  builds) are strict expected failures, because the model itself decodes a
-  burst at 32 LSB (−36 dBFS) and Es/N0 12 dB with CRC_FAIL. The design
-  matches the model on every spilled LLR and header. `high_level` (1,024
-  LSB) passes. The model checks `test_model_gain.py::
-  test_model_gain_every_level_code` and `test_model_derotation_every_level_code`
-  are strict expected failures for the same reason, since the model has no
-  gain yet.
 - On a machine with two free cores the whole `.ci/run` is estimated at 80
   to 90 minutes, inside the 120 minutes that CI allows but far above the
   half hour aimed at. The estimate adds half the CPU time of each target
