@@ -298,7 +298,7 @@ in 240,000 samples with the wide accumulator and never with the earlier
 rule. The early-commit check of ``make
 link-acq-early`` counts a commit in the 64 samples ahead of a burst as
 early, so over its 1,000 clean starts about 0.5 such commits are expected
-per run. It found none on its fixed seed.
+per run. It found none on seed 1 or on seed 2.
 
 Behind a received burst the level estimate restarts from F at the clean
 start and is held for the first seven samples, which cover the rest of the

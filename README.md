@@ -191,7 +191,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | on the two-stage acquisition, default build 2.45 % (49 at 4.50 dB, ideal synchronization at 4.00 dB), lean build 4.05 % (81 at 4.46 dB, ideal at 3.96 dB), missed. The earlier rules missed 28.4 % and 35.3 % | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
 | Slips of detected bursts at ideal synchronization plus 0.5 dB | at most 1e-4 | K = 1,024: 2.9e-2 in the default build (57 of 1,951) and 1.9e-2 in the lean build (36 of 1,919). K = 64: 2.1e-2 (43 of 2,003) and 1.8e-2 (37 of 2,001). Missed | `make link-sync` |
-| Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
+| Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none, with the burst gain and the floor rules, on seed 1 and on seed 2 (`ACQ_ARGS="--seed 2"`) | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.172, 0.155 and 0.623 against 0.195, 0.347 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.180, 0.310 and 0.890. Measured with the burst gain (0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922 before it) | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
@@ -302,7 +302,8 @@ busy machine.
   but one captured more than about 7 samples ahead of the burst is
   committed and blinds the channel as a false commit. `make link-acq-early`
   counts such a commit as early and expects about 0.5 of them per run on
-  its 1,000 clean starts. It found none on its default seed.
+  its 1,000 clean starts. It found none on seed 1 or on seed 2
+  (`ACQ_ARGS="--seed 2"`).
 - Two top-level acquisition tests in `test_acquisition.py` are strict
   expected failures in both builds, because the model gives the same
   outcome. Each must fail with `ModelOutcomeMiss`, which it raises only when
