@@ -1989,8 +1989,12 @@ to 143 s each and 636 s together.
    * - M225
      - fol_sync ``d_r``
      - Equivalent, proved (``m225.sby``). The mutant loads the derotated
-       sample in every cycle instead of ``CYC_ROUND`` only, and outside
-       ``CYC_ROUND`` the register already holds the rounded products.
+       sample in every cycle instead of ``CYC_ROUND`` only. From
+       ``CYC_COEF`` to cycle 0 of the next slot, which covers every cycle
+       that reads the register, it already holds the rounded products. In
+       cycles 1 to 5 the products and the gain's octave change for the new
+       sample, so the mutant's token differs there, where no stage samples
+       it. The proof fails when the window starts two cycles earlier.
    * - M227
      - fol_sync ``a3_re_r``
      - Equivalent, proved (``m227.sby``). The Horner steps take the cubic

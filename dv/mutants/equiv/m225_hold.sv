@@ -1,10 +1,10 @@
 // Derotated sample hold of fol_sync
 
 module sync_round_hold #(
-    parameter int               CYC_W     = 5,
-    parameter int               DROT_W    = 10,
-    parameter logic [CYC_W-1:0] CYC_ROUND = '0,
-    parameter logic [CYC_W-1:0] CYC_LAST  = '0
+    parameter int               CYC_W    = 5,
+    parameter int               DROT_W   = 10,
+    parameter logic [CYC_W-1:0] CYC_COEF = '0,
+    parameter logic [CYC_W-1:0] CYC_LAST = '0
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -32,9 +32,10 @@ module sync_round_hold #(
     end
   end
 
-  // Outside CYC_ROUND the register already holds the rounded products
+  // From the Farrow coefficients to the next slot's cycle 0, which covers
+  // every cycle that reads it, the register holds the rounded products
   always_comb begin
-    if (armed && i_rst_n && (cyc_r != CYC_ROUND)) begin
+    if (armed && i_rst_n && ((cyc_r >= CYC_COEF) || (cyc_r == '0))) begin
       assert (d_re == round_re);
       assert (d_im == round_im);
     end
@@ -43,10 +44,10 @@ module sync_round_hold #(
 endmodule
 
 bind fol_sync sync_round_hold #(
-    .CYC_W    (CYC_W),
-    .DROT_W   (DROT_W),
-    .CYC_ROUND(CYC_ROUND),
-    .CYC_LAST (CYC_LAST)
+    .CYC_W   (CYC_W),
+    .DROT_W  (DROT_W),
+    .CYC_COEF(CYC_COEF),
+    .CYC_LAST(CYC_LAST)
 ) u_round_hold (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
@@ -54,6 +55,6 @@ bind fol_sync sync_round_hold #(
     .cyc_r   (cyc_r),
     .d_re    (d_r.re),
     .d_im    (d_r.im),
-    .round_re(drot_round(rot_re)),
-    .round_im(drot_round(rot_im))
+    .round_re(drot_round(rot_re, gain_octave_r)),
+    .round_im(drot_round(rot_im, gain_octave_r))
 );
