@@ -818,7 +818,7 @@ listed in the README's known issues.
    * - G4
      - F = noise >> 4 and the integer L still leave F about 1 LSB under the mean of L, so the strong-signal floor at the commit is 0.163 at 32 LSB and 0.169 at 24 LSB against 0.146 at 512 LSB at Es/N0 0.8 dB.
      - medium
-     - F is taken rounded, ``(noise + 8) >> 4``, in steps 5 to 7 (one adder in fol_acq). The fraction bits of L were not added to the floor product, because they widen the shared multiplier's operands. What remains comes from the integer L. In ``make link-level`` at Es/N0 0.8 dB the median floor at the commit is 0.193 at 32 LSB against 0.181 at 512 LSB (0.205 with F rounded down, 0.28 at 24 LSB before the change), and the same 2 of 128 bursts get no commit at every amplitude from 32 to 1,024 LSB in both builds.
+     - F is taken rounded, ``(noise + 8) >> 4``, in steps 5 to 7 (one adder in fol_acq). The fraction bits of L were not added to the floor product, because they widen the shared multiplier's operands. What remains comes from the integer L. In ``make link-level`` at Es/N0 0.8 dB the median floor at the commit is 0.193 at 32 LSB against 0.181 at 512 LSB (0.205 with F rounded down, 0.28 at 24 LSB before the change), and 2 of 128 bursts get no commit at every amplitude from 32 to 1,024 LSB in both builds.
      - ``make link-level`` (strong-signal floor at the commit per amplitude), ``acq_quiet_candidate_dropped`` and the other cases of ``dv/tests/acq``
    * - G5
      - The area section said fol_sync changes only in its mode decode, while the gain adds a leading-one detector, a table, two 15 × 8 multipliers, a seven-way shift and wider derotation products, none of it counted against the front-end cap of 111,993 cells.

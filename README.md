@@ -242,7 +242,7 @@ missed or fails at any amplitude. At 0.8 dB a K = 64 burst lies at Eb/N0
 so some bursts fail at every level and only the paired test is judged
 there. The median strong-signal floor at the commit at 0.8 dB is 0.193 at
 32 LSB against 0.181 at 512 LSB, where it was 0.28 at 24 LSB before the
-floor rules, and the same 2 of 128 bursts get no commit at every amplitude.
+floor rules, and 2 of 128 bursts get no commit at every amplitude.
 The measurements were made on the bit-exact model with the burst gain of
 fol_sync and the floor and candidate rules of the architecture document
 (sections Early commits and Burst gain), in 28 minutes on 2 workers of a
