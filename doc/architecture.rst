@@ -675,26 +675,33 @@ of ``make link-sync``, for time.
        at 20 dB, 8-symbol guard, ±0.02 cycle per symbol, K = 64, 200
        pairs per kind
      - none
-     - no preamble 1, other lead 1, against 111 and 106 before the floor
-       rule
+     - no preamble 2, other lead 2, against 111 and 106 before the floor
+       rule (1 and 1 before the burst gain), missed
      - ``make link-acq-behind``
    * - Same, K = 1,024, 80 pairs
      - none
-     - 6, against 76 before the floor rule, missed
+     - 7, against 76 before the floor rule (6 before the burst gain),
+       missed
      - ``make link-acq-behind``
    * - Weak burst (Es/N0 0.8 dB) lost behind a 20 dB or 30 dB received
        burst, 8-symbol guard, offsets 0 and ±0.02, K = 64, 300 pairs each
      - as alone
-     - 19 and 12, against 37 and 50 before the level restart
+     - 7 and 5, against 37 and 50 before the level restart (19 and 12
+       before the burst gain)
      - ``make link-acq-behind``
    * - Same weak burst with nothing ahead of it, 300 bursts
      -
-     - 13, against 13 before
+     - 9, against 13 before the level restart (13 before the burst gain).
+       At −0.02 cycle per symbol 6 of 100 are lost against 5, so the
+       check fails on that case
      - ``make link-acq-behind``
 
 The rows of ``make link-acq-paired`` were measured before the floor and
 level rules of review rows F1 and F2. ``make link-acq-early`` passed again
-with those rules (no early commit in 2,000 bursts). The
+with those rules (no early commit in 2,000 bursts), and with the burst gain
+and the floor rules of section Early commits on seeds 1 and 2. The
+``make link-acq-behind`` rows were measured with the burst gain, and the
+figures before it come from the same pairs on the model without it. The
 rows of ``make link-acq-behind`` compare the same burst pairs with and
 without those rules. At K = 1,024 most of the bursts still lost follow a
 commit in the data of the burst that is not received. That commit passed

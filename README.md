@@ -278,8 +278,9 @@ busy machine.
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
   specification gives the lead distance that profiles must keep.
-- Behind a strong K = 1,024 burst that is not received, 6 of 80 bursts at
-  the minimum guard are still lost (`make link-acq-behind`). Most follow a
+- Behind a strong K = 1,024 burst that is not received, 7 of 80 bursts at
+  the minimum guard are still lost (`make link-acq-behind`, 6 before the
+  burst gain). Most follow a
   commit in the data of the first burst that passed verification, and the
   false job blinds the channel over the next burst. Commits in such data
   also occur at K = 64. The directed test
@@ -304,6 +305,17 @@ busy machine.
   counts such a commit as early and expects about 0.5 of them per run on
   its 1,000 clean starts. It found none on seed 1 or on seed 2
   (`ACQ_ARGS="--seed 2"`).
+- `make link-acq-behind` fails on one of its 15 cases. With the burst gain
+  a weak burst (Es/N0 0.8 dB, 150 LSB) with nothing ahead of it at −0.02
+  cycle per symbol is lost 6 times in 100 against 5 with the earlier rules.
+  The commits are the same, and the difference is in tracking: two bursts
+  that the model without the gain tracked slip with it, and one that
+  slipped is tracked. Over the three offsets the burst alone is lost 9
+  times against 13 without the gain, and bursts behind a received 20 or
+  30 dB burst 7 and 5 times against 19 and 12. Behind a burst that is not
+  received, 2 and 2 of 200 K = 64 bursts and 7 of 80 K = 1,024 bursts are
+  lost, against 1, 1 and 6 without the gain, after commits in the first
+  burst's data that now pass verification.
 - Two top-level acquisition tests in `test_acquisition.py` are strict
   expected failures in both builds, because the model gives the same
   outcome. Each must fail with `ModelOutcomeMiss`, which it raises only when
