@@ -314,8 +314,9 @@ busy machine.
   times against 13 without the gain, and bursts behind a received 20 or
   30 dB burst 7 and 5 times against 19 and 12. Behind a burst that is not
   received, 2 and 2 of 200 K = 64 bursts and 7 of 80 K = 1,024 bursts are
-  lost, against 1, 1 and 6 without the gain, after commits in the first
-  burst's data that now pass verification.
+  lost, against 1, 1 and 6 without the gain. The one of these three that
+  was examined loses its burst after a commit in the first burst's data
+  that now passes verification.
 - Two top-level acquisition tests in `test_acquisition.py` are strict
   expected failures in both builds, because the model gives the same
   outcome. Each must fail with `ModelOutcomeMiss`, which it raises only when
