@@ -155,8 +155,9 @@ range edges and Doppler rate, `test_ports.py` for every bit of the bus ports,
 and the queue, `test_reprofile.py` for a commit on the cycle a burst ends,
 `test_acquisition.py` for bursts at the operating point, alone and behind a
 strong burst, bursts at the range edges one minimum guard behind a received
-or a refused burst, preamble-like noise, decoy preambles and foreign leads),
-`dv/tests/load/` for the reduced load test, `dv/tests/ram/` for the RAM
+or a refused burst, preamble-like noise, decoy preambles and foreign leads,
+`test_level.py` for bursts at 32 and 1,024 LSB and a 32 LSB burst one minimum
+guard behind a 1,024 LSB burst), `dv/tests/load/` for the reduced load test, `dv/tests/ram/` for the RAM
 wrappers in their macro mapping and `dv/tests/model/` for the reference model
 itself. `test_top_macros`, `test_resets_macros` and `test_load_ci_macros` run
 the whole block with the RAM wrappers mapped to macro models, in the default
