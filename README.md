@@ -204,7 +204,11 @@ cover points in `dv/sva/*_cov.sv`.
 | State-metric range of the outer half at 7 bits and of the inner half at full width | proved | 71 of 71 tasks pass: two inductions split into one task per lemma, the outer half at 7 bits (50 step tasks and a base task from reset) and the inner half at full width (19 step tasks and a base task), unbounded. 5,785 s on 3 jobs of a busy machine | `make formal-full` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
-The link figures come from the bit-exact model. Eb/N0 counts the energy of
+The link figures come from the bit-exact model. Those of `make link-sync`,
+`make link-sync-paired` and `make link-acq-paired` were measured before the
+burst gain of fol_sync and the floor rules of fol_acq (architecture
+document, sections Burst gain and Early commits) and were not run again
+with them. Eb/N0 counts the energy of
 the whole burst from the first preamble symbol per information bit. At
 K = 1,024 both builds come out ahead of the floating-point reference. The
 default build's max* table brings it toward log-MAP, and the floating-point
