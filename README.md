@@ -184,8 +184,8 @@ cover points in `dv/sva/*_cov.sv`.
 | Standard-cell area | reported | 263,446 cells and 32,920.7 µm² in the default build, 237,566 cells and 29,794.1 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 182,230 generic cells, passes | `make synth-lean` |
 | Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing. fol_regs met setup (+102.1 ps) and hold (+26.6 ps) after global routing, and its detailed routing was stopped for memory. A third fol_siso run reached +145.5 ps after global routing again and was stopped at 80 % of the third detailed-routing pass with 1,413 violations left. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
-| Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
-| Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
+| Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB). With the burst gain in the reference path the fixed-point receivers reach 3.97 and 4.01 dB, and the run gave −0.87 and −0.83 dB against a float point of 4.84 dB. The float receiver is unchanged, but its bit error rate is not monotonic where whole bursts fail (1.4e-4 at 4.16 dB, 2.6e-4 at 4.35 dB and 2.8e-4 at 4.65 dB), so the sweep placed its point far from the earlier run | `make link-fixed` |
+| Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB). With the burst gain in the reference path −0.14 and −0.08 dB (7.27 and 7.32 dB against a float point of 7.41 dB), 14 minutes for both K on 3 workers of a busy machine | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | on the two-stage acquisition, not bracketed and far above the target in both builds, missed. The bit error rate levels off at 3.1e-3 at 5.30 dB in the default build and at 2.3e-3 at 5.20 and 5.45 dB in the lean build, 1.30 and 1.49 dB above ideal synchronization (4.00 and 3.96 dB), while 0.7 % and 0.5 % of the detected bursts slip and 1.2 % of the bursts are missed there. At ideal synchronization plus 0.5 dB it is 9.0e-3 and 5.0e-3 over 2,000 bursts. The sweep was stopped for time | `make link-sync` |
 | Same, K = 64, on the two-stage acquisition | at most 0.5 dB | not bracketed, missed. The bit error rate is still 3.0e-4 at 9.65 dB in the default build and 1.9e-4 at 9.85 dB in the lean build, 2.35 and 2.54 dB above ideal synchronization (7.30 and 7.31 dB). There 9.0e-4 and 4.4e-4 of the detected bursts slip and 0.3 % and 0.2 % of the bursts are missed. The sweep was stopped for time | `make link-sync LINK_ARGS="--k 64"` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 64, 2,016 bursts | at most 1 % | default build 0.64 % (13 at 7.80 dB), lean build 0.74 % (15 at 7.81 dB), met | `make link-sync LINK_ARGS="--k 64"` |
