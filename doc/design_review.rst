@@ -833,8 +833,8 @@ listed in the README's known issues.
    * - G7
      - The ideal-synchronization path takes L as the mean magnitude over the preamble, while fol_acq's running average reads a few per cent lower (about 297 against 318 at 512 LSB and 30 dB), so the two can fall into neighbouring table entries, 12 % apart.
      - low
-     - Not changed. The reference is used near BER 1e-4, where the burst sits near the nominal level, and running the acquisition's recursion would need the noise ahead of the burst, which the ideal path does not have. The architecture states the difference. Its effect on ``make link-fixed`` was not measured.
-     - ``test_mf_batch.py`` in ``dv/tests/model`` (the batch and the one-burst reference paths agree bit for bit)
+     - Not changed. The reference is used near BER 1e-4, where the burst sits near the nominal level, and running the acquisition's recursion would need the noise ahead of the burst, which the ideal path does not have. The architecture states the difference. With the gain in the reference, the fixed-point receivers of ``make link-fixed`` reach BER 1e-4 within 0.03 dB of their earlier figures in both builds at K = 1,024 and 64.
+     - ``test_mf_batch.py`` in ``dv/tests/model`` (the batch and the one-burst reference paths agree bit for bit), ``make link-fixed``
    * - G8
      - The width of the derotation sum was not given. A full-scale sample on both components at T = 218 and e = 4 gives up to 8.08e7, which needs 28 bits signed.
      - low
