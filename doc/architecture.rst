@@ -592,6 +592,718 @@ apply the pilot weight only where kp leaves room for it, narrow the timing
 integrator with its gain, count the loop delay in the stability rule and
 the damping table, round the rate update and be measured at K = 64 too.
 
+Tracking loop budget
+~~~~~~~~~~~~~~~~~~~~
+
+This budget is the yardstick for the carrier and timing loops that replace
+the loops and the narrowing schedule described above. It is taken at the
+nominal level of 512 LSB, to which the per-burst gain of fol_sync brings every
+burst, and at the two operating points of the synchronization-loss target.
+``make link-budget`` prints every figure in this section. It measures the
+error detectors on the bit-exact matched filter of the model, with ideally
+synchronized bursts and static offsets, averaging 3 bursts per offset at
+K = 1,024 and 24 at K = 64 (seed 1), so the last digit of a figure can move
+with the seed.
+
+The structure is as follows:
+
+* The carrier loop is second order and has two stages. A wide stage runs
+  from detection to the end of pilot group 4 and pulls in the frequency
+  error that acquisition hands over. The narrow stage then holds its gains
+  to the end of the burst. There is no Doppler-rate integrator.
+* Each error term moves the NCO phase by Kp·w·ec and the NCO frequency by
+  Ki·w·ec. The weight w is 2 (wide stage) or 4 (narrow stage) for a term
+  whose symbol is a pilot, and 1 for a lead symbol and a data decision.
+* At the switch the NCO frequency is loaded with the mean of its values
+  over the 32 data updates of the last segment, rounded to nearest, so the
+  narrow stage does not inherit the frequency noise of the wide one. The
+  phase path only changes its gain, which causes no transient.
+* The timing loop is first order. Each term moves the strobe by Kt·et, with
+  weight 1 for every term. The interior pilots of the default pilot pattern
+  have neighbours of opposite sign, so their quadrature early-late term is 0
+  and a pilot weight would add only noise.
+* Every pilot group gives the group vector V = (Σ d·y, Σ d·(Q − R1·(d⁺ − d⁻)))
+  over its P pilots, with the neighbour decisions d⁺ and d⁻ taken from the
+  pattern or, at a data neighbour, from the sign of y. V enters a leaky sum
+  S = S/2 + V. In the narrow stage, from group 5 on, when the angle of S is
+  3/16 cycle or more away from 0, the NCO phase is stepped by the nearest
+  multiple of a quarter cycle, S is turned by the same step, and the
+  correction is counted.
+* The real parts of V over the first four groups verify the burst a second
+  time. A track whose sum stays below a quarter of its expected value is
+  dropped.
+
+.. list-table:: Operating points
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Eb/N0 (ideal synchronization plus 0.5 dB)
+     - 4.50 dB
+     - 7.80 dB
+   * - Es/N0
+     - 0.79 dB
+     - 1.99 dB
+   * - Symbols from the preamble to the last data symbol
+     - 2,404
+     - 244
+   * - Pilot groups (D = 32, P = 4)
+     - 65
+     - 5
+
+Error detectors
+^^^^^^^^^^^^^^^
+
+The table gives the slope of the mean error term at zero error (the gain)
+and the standard deviation of one term, per class of the symbol that the
+term measures. Known symbols have known neighbours (lead symbols and the
+interior pilots), edge symbols are pilots next to a data symbol, and data
+symbols are decided from the sign of y. The carrier term is in cycles per
+cycle of phase error, the timing term in symbols per symbol of timing error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - Class
+     - Share
+     - Carrier gain, K = 1,024 and 64
+     - Carrier noise
+     - Timing gain
+     - Timing noise
+   * - Known
+     - 0.056
+     - 0.95, 1.17
+     - 0.106, 0.097
+     - 0.01, 0.18
+     - 0.082, 0.160
+   * - Edge
+     - 0.056
+     - 0.83, 0.99
+     - 0.098, 0.086
+     - 0.39, 0.34
+     - 0.244, 0.225
+   * - Data
+     - 0.889
+     - 0.56, 0.66
+     - 0.094, 0.086
+     - 0.28, 0.37
+     - 0.232, 0.223
+
+With weight 1 on every term the mean carrier term, as a function of the
+phase error, has stable zeros at 0 and at half a cycle, because decisions
+on y cannot tell a half turn, and the data decisions have no restoring force
+beyond about 0.27 cycle. A pilot weight of 8 removes the zero at half a
+cycle at K = 1,024, but it doubles the measurement noise. The narrow stage
+therefore keeps a weight of 4, and the slip correction removes a lock at
+half a cycle with a step of two quarters.
+
+Loop delay and gains
+^^^^^^^^^^^^^^^^^^^^
+
+An error term reaches the NCO 6 updates after the symbol that it measures:
+the output of fol_mf for a strobe belongs to the symbol four back, the term
+for a symbol is written with the next output, and fol_sync applies it at the
+channel's next sample. Every figure below counts that delay. The gains give
+exact integer updates in the units of the sync slice, so no update is
+rounded and no integrator drifts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Gain
+     - Value
+     - Update in record units
+   * - Kp, wide stage
+     - 1/16
+     - phase += 1024·w·ec (2^-24 cycle, ec in 2^-10 cycle)
+   * - Ki, wide stage
+     - 1/1024
+     - freq += 2048·w·ec (2^-32 cycle per sample)
+   * - Kp, narrow stage
+     - 3/256
+     - phase += 192·w·ec
+   * - Ki, narrow stage
+     - 3/65536
+     - freq += 96·w·ec
+   * - Kt
+     - 1/64
+     - pos += 16·et (2^-19 sample, et in 2^-10 symbol)
+   * - w
+     - 1, 2 or 4
+     - a left shift by 0, 1 or 2
+
+Carrier loop
+^^^^^^^^^^^^
+
+The loop gains Gp and Gi are Kp and Ki times the mean weighted detector gain
+per symbol. The damping is that of the two slowest closed-loop poles of the
+averaged loop with the delay counted. The pole radius over a pilot period is
+the 36th root of the spectral radius of the update matrices of one period,
+with the weight of every update. The residual phase error comes from the
+same time-varying loop driven by the measured term noise, and its SNR loss
+is that of the mean of cos φ. Quarter-cycle excursions come from the mean
+first-passage time of a first-order loop with the measured weighted S-curve
+to a quarter cycle. For a sine S-curve and a barrier of half a cycle it is
+half of the standard formula T = π²·ρ·I0(ρ)²/(2·BL·T), the mean time to a
+slip of a whole cycle, which is given for the narrow stage. Pull-in is simulated on the mean S-curve of each class of term,
+noise-free, from a frequency error at the end of the lead, and the share of
+bursts takes a Gaussian error with the RMS of acquisition (0.0022 cycle per
+symbol).
+
+.. list-table:: Wide stage
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Gp, Gi per symbol
+     - 0.0436, 6.8e-4
+     - 0.0516, 8.1e-4
+   * - Damping with the delay
+     - 0.90
+     - 1.04
+   * - Pole radius, averaged loop / pilot period
+     - 0.9718 / 0.9701
+     - 0.9720 / 0.9744
+   * - Noise bandwidth BL·T
+     - 0.021
+     - 0.025
+   * - Residual phase error RMS, SNR loss
+     - 0.033 cycle (12.0°), 0.19 dB
+     - 0.028 cycle (10.2°), 0.14 dB
+   * - Quarter-cycle excursions in the stage (168 symbols)
+     - 9.5e-7
+     - 3.2e-9
+   * - Pull-in peak from 1 and 3 times the acquisition RMS
+     - 0.044 and 0.177 cycle
+     - 0.041 and 0.160 cycle
+   * - Start that reaches a quarter cycle, noise-free
+     - 0.0079 cycle per symbol, 3.1e-4 of bursts
+     - 0.0085 cycle per symbol, 1.2e-4 of bursts
+   * - Start that reaches a quarter less two noise deviations
+     - 0.0067 cycle per symbol, 2.2e-3 of bursts
+     - 0.0073 cycle per symbol, 8.4e-4 of bursts
+   * - Frequency noise RMS per update, and its mean over 32 updates
+     - 4.6e-4, 3.6e-4 cycle per symbol
+     - 4.0e-4, 3.0e-4 cycle per symbol
+   * - Narrow-stage peak phase error from 3 times that mean
+     - 0.077 cycle
+     - 0.058 cycle
+
+.. list-table:: Narrow stage
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Gp, Gi per symbol
+     - 0.0105, 4.1e-5
+     - 0.0125, 4.9e-5
+   * - Natural frequency
+     - 0.0064 rad per symbol
+     - 0.0070 rad per symbol
+   * - Damping with the delay
+     - 0.83
+     - 0.91
+   * - Pole radius, averaged loop / pilot period
+     - 0.9945 / 0.9944
+     - 0.9934 / 0.9932
+   * - Noise bandwidth BL·T
+     - 0.0039
+     - 0.0045
+   * - Residual phase error RMS, SNR loss
+     - 0.015 cycle (5.5°), 0.04 dB
+     - 0.014 cycle (4.8°), 0.03 dB
+   * - Loop SNR ρ
+     - 109
+     - 140
+   * - Quarter-cycle excursions per burst
+     - 2e-39
+     - 1e-51
+   * - Standard formula, full cycle, per burst
+     - 5e-94
+     - 4e-122
+   * - Phase lag at the Doppler-rate limit (9.5e-7 cycle per symbol²)
+     - 0.023 cycle
+     - 0.020 cycle
+   * - Phase lag at the reset clamp of 64 (3.0e-8 cycle per symbol²)
+     - 7.3e-4 cycle
+     - 6.1e-4 cycle
+   * - Phase lag of a frequency step anywhere in the range
+     - 0 (type 2 loop)
+     - 0
+   * - Narrow gains from the lead on: start that reaches a quarter cycle
+     - 0.0025 cycle per symbol, 0.26 of bursts
+     - 0.0028 cycle per symbol, 0.19 of bursts
+
+The pole radius over a pilot period stays at 0.9965 or less in both
+stages for every profile with P from 1 to 31 and D from 8 to 128, at a
+delay of 6 and of 7 updates. The last row shows why a schedule stays. The narrow stage alone does not
+pull in the frequency error of acquisition, and the lead does not reduce
+it (0.0022 cycle per symbol RMS before and after the lead at any lead
+weight tried), because 18 known symbols carry less frequency information
+than the preamble. One bandwidth wide enough for the pull-in, such as the
+wide stage, costs 0.19 dB over the whole burst. The Doppler-rate limit is
+the largest clamp the register can hold (2,047), 2.4 kHz/s at 50 ksym/s. The
+loop follows it with a lag of 8° and needs no rate integrator, so
+``doppler_rate_max`` loses its use.
+
+Timing loop
+^^^^^^^^^^^
+
+The specification states a symbol-clock offset of up to ±100 ppm
+(interface specification, section Acquisition range), which covers a
+terminal crystal of ±50 ppm and the Doppler of the symbol rate together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Gt per symbol, time constant
+     - 0.0043, 234 symbols
+     - 0.0056, 180 symbols
+   * - Pole radius, averaged loop and pilot period
+     - 0.9956
+     - 0.9942
+   * - Noise bandwidth BL·T
+     - 0.0011
+     - 0.0014
+   * - Residual timing error RMS, SNR loss
+     - 0.039 symbol, 0.009 dB
+     - 0.032 symbol, 0.006 dB
+   * - Half-symbol excursions per burst
+     - 4e-30
+     - 5e-44
+   * - Lag at a clock offset of 100 ppm
+     - 0.023 symbol
+     - 0.018 symbol
+   * - Drift of 100 ppm over the burst, without the loop
+     - 0.24 symbol
+     - 0.024 symbol
+
+Slip correction and pilot verification
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A single group of four pilots is too weak to decide a slip at the
+operating point. Its vector has a mean of 3.3 standard deviations per part
+at K = 1,024, and a single group found 3/16 cycle or more on 5.1e-3 of the
+groups measured, a third of the K = 1,024 bursts. The leaky sum with decay
+1/2 carries the evidence of about three groups. The weighted pilot terms
+themselves pull a quarter-cycle step of the carrier back within about one
+group, so such a step usually ends before the sum reaches the threshold,
+and it is then neither corrected nor counted. The correction catches what
+the loop does not pull back: a lock at half a cycle, and an error that the
+pull-in holds near a quarter cycle, which moves the angle of the sum to 45°
+at the first group and to 72° at the second, where it fires. The false
+corrections are given at zero loop error and with the residual phase error
+of each stage held over the memory of the sum. The correction runs in the
+narrow stage only. In the wide stage the residual phase error of 12° makes
+it fire on noise more than four times as often as the whole narrow stage, and on
+the model it fired mostly during the pull-in, where it left the frequency
+error in place and cost more slips than it saved (model results below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - K = 1,024
+     - K = 64
+   * - Group vector mean over its spread per part
+     - 3.27
+     - 3.96
+   * - False corrections per group at zero loop error
+     - 1.6e-7
+     - 2.3e-10
+   * - Same with the loop's phase error, wide / narrow stage
+     - 2.7e-5 / 3.9e-7
+     - 5.7e-7 / 9.7e-10
+   * - False corrections per burst, narrow stage only
+     - 2.4e-5
+     - 1e-9
+   * - Same if the correction also ran in the wide stage
+     - 1.3e-4
+     - 2.3e-6
+   * - Groups from a quarter-cycle slip to its correction
+     - 2
+     - 2
+   * - Real bursts dropped by pilot verification, ideal synchronization
+     - 4.5e-7
+     - 1.4e-9
+   * - Same with the pull-in and the noise of the wide stage
+     - 2.9e-4
+     - 6.1e-5
+   * - Noise tracks kept by pilot verification
+     - 0.14
+     - 0.11
+   * - Symbols from the first data symbol to the decision
+     - 176
+     - 176
+
+A noise track is brought to the same level as a burst by the per-burst
+gain, so its group vectors have the spread of the whole input power. With
+pilot verification a noise commit that passes the lead blinds its channel
+for about 470 samples instead of a whole burst in 86 % of the cases, which
+lets the lead threshold move toward fewer misses. The detection budget
+above has not yet been redone with it.
+
+Verdict
+^^^^^^^
+
+The noise meets the slip bound of 1e-4 per detected burst at both points.
+At K = 1,024 the false corrections of the narrow stage (2.4e-5) dominate,
+ahead of the excursions of the wide stage (9.5e-7). The loops cost about 0.05 dB in the narrow stage and 0.2 dB in the wide one,
+which covers 7 % of a K = 1,024 burst and most of a K = 64 burst. The
+pull-in does not meet the bound: 3.1e-4 to 2.2e-3 of the K = 1,024 bursts
+and 1.2e-4 to 8.4e-4 at K = 64 reach a quarter cycle in the wide stage.
+The pilot terms pull most of these back, and the correction takes the rest
+from group 5 on, but each counts as a slip. The bound needs a handover
+error of about 0.0017 cycle per symbol RMS. The preamble alone is near its
+Cramér-Rao bound at 0.002, while the bound over the preamble and the lead
+together, which share one phase reference, is about 0.0009. A data-aided
+frequency estimate over both at the end of the lead is therefore the next
+step.
+
+Model results, not yet in RTL
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The loops of this budget exist only in a copy of the front end in
+``dv/link/track.py``. It runs fol_acq, fol_fade and fol_mf of the bit-exact
+model, replaces the loop update of fol_sync and adds the group statistic,
+the slip correction and pilot verification after fol_mf. The bit-exact model
+in ``dv/model`` keeps the present loops, because it must match the RTL, and
+the copy's present-loop path reproduced its spill exactly on the 6 bursts
+checked. ``make link-track-paired`` passes the same bursts and noise through
+the present loops and the new ones, in floating point (NCO phase advanced
+without truncation, group tests with the angle) and in fixed point (the
+record's integer widths and the comparisons the RTL would make). Because
+the gains give exact integer updates, the two versions differ only there.
+
+A slip is a detected burst in which, at the last pilot of a group or at the
+last strobe, the NCO phase (with the phase of fol_fade's estimate in the
+default build) is a quarter cycle or more from the channel's carrier, or the
+strobe is half a symbol or more from the symbol it stands for. A
+synchronization failure is a detected burst that fails to decode with the
+loops and decodes with ideal synchronization on the same noise. The second
+figure includes ordinary noise failures near the operating point, so only
+the first is held to the bound of 1e-4. The twin is built from the burst
+without offsets plus the received noise turned back by the channel's
+carrier. A job whose first symbol is not the first data symbol counts as
+missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 10 10 10 10 10 10 8
+
+   * - Point and loops
+     - Slips
+     - Sync failures
+     - Missed
+     - Jobs off the first data symbol
+     - Lost (missed or not decoded)
+     - Corrections
+     - Pilot drops
+     - Bursts
+   * - K = 1,024, default, present
+     - 12 of 699
+     - 13
+     - 21
+     - 11
+     - 34
+     -
+     -
+     - 720
+   * - Same, new, fixed point
+     - 1 of 706
+     - 7
+     - 14
+     - 0
+     - 21
+     - 0
+     - 7
+     - 720
+   * - Same, new, correction from group 1
+     - 3 of 467
+     - 6
+     - 13
+     - 0
+     - 19
+     - 39
+     - 9
+     - 480
+   * - K = 1,024, lean, present
+     - 7 of 690
+     - 8
+     - 30
+     - 16
+     - 39
+     -
+     -
+     - 720
+   * - Same, new, fixed point
+     - 3 of 705
+     - 15
+     - 15
+     - 0
+     - 31
+     - 3
+     - 3
+     - 720
+   * - Same, new, correction from group 1
+     - 3 of 469
+     - 7
+     - 11
+     - 0
+     - 19
+     - 13
+     - 1
+     - 480
+   * - K = 64, default, present
+     - 0 of 396
+     - 7
+     - 4
+     - 0
+     - 11
+     -
+     -
+     - 400
+   * - Same, new, floating and fixed point
+     - 1 of 395
+     - 6
+     - 5
+     - 0
+     - 11
+     - 0
+     - 1
+     - 400
+   * - Same, new, correction from group 1
+     - 3 of 394
+     - 8
+     - 6
+     - 0
+     - 14
+     - 9
+     - 2
+     - 400
+   * - K = 64, lean, present
+     - 1 of 397
+     - 7
+     - 3
+     - 0
+     - 10
+     -
+     -
+     - 400
+   * - Same, new, floating and fixed point
+     - 0 of 397
+     - 6
+     - 3
+     - 0
+     - 9
+     - 0
+     - 0
+     - 400
+   * - Same, new, correction from group 1
+     - 0 of 396
+     - 5
+     - 4
+     - 0
+     - 9
+     - 4
+     - 1
+     - 400
+
+The K = 1,024 points ran at 4.50 dB (default) and 4.46 dB (lean) in three
+runs of 240 bursts (``TRACK_ARGS="--k 1024 --loops present,fixed --seed 1"``,
+``--seed 2`` and ``--seed 3``), and the K = 64 points at 7.80 and 7.81 dB, ideal
+synchronization plus 0.5 dB. The rows with the correction from group 1 ran
+with ``--correct-from 1``, the design before the correction moved to the
+narrow stage, on the bursts of the first two runs. The new loops without that option ran
+with ``--loops fixed`` (K = 1,024) and ``--loops float`` and ``fixed``
+(K = 64) on the same bursts as the present loops. The
+floating-point version ran on all 800 K = 64 bursts with counts equal to the
+fixed-point version, and at K = 1,024 on the 48 bursts of the table below.
+A pilot drop counts every track that pilot verification ended, noise
+commits included.
+
+The edges ran with the new loops in fixed point, default build unless
+stated, at the operating points, with every burst at the edge and its sign
+drawn at random (``TRACK_ARGS="--edge clock"``, ``freq``, ``rate`` or
+``step``).
+The step is a quarter-cycle jump of the carrier at a random time in the
+narrow stage. Its slips count the step itself whenever a group end falls
+before the loop has pulled the error under a quarter cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 12 12 12 12
+
+   * - Edge and loops
+     - Slips
+     - Sync failures
+     - Missed
+     - Corrections
+     - Pilot drops
+   * - K = 1,024, symbol clock ±100 ppm
+     - 0 of 46
+     - 0
+     - 2 of 48
+     - 0
+     - 0
+   * - Same, present loops
+     - 2 of 45
+     - 1
+     - 3 of 48
+     -
+     -
+   * - Same, lean build, new / present loops
+     - 0 of 47 / 2 of 45
+     - 0 / 1
+     - 1 / 3 of 48
+     - 0 /
+     - 0 /
+   * - K = 1,024, carrier ±0.02 cycle per symbol
+     - 0 of 46
+     - 1
+     - 2 of 48
+     - 0
+     - 2
+   * - K = 1,024, Doppler rate ±9.5e-7 cycle per symbol²
+     - 2 of 46
+     - 0
+     - 2 of 48
+     - 0
+     - 0
+   * - K = 1,024, quarter-cycle step, present loops
+     - 27 of 48
+     - 13
+     - 0 of 48
+     -
+     -
+   * - Same, new loops
+     - 22 of 48
+     - 2
+     - 0 of 48
+     - 17
+     - 0
+   * - K = 1,024, no edge, floating point / fixed point
+     - 0 / 0 of 46
+     - 0 / 1
+     - 2 / 2 of 48
+     - 0 / 0
+     - 0 / 0
+   * - K = 64, symbol clock ±100 ppm
+     - 0 of 96
+     - 1
+     - 0 of 96
+     - 0
+     - 0
+   * - Same, present loops
+     - 0 of 96
+     - 2
+     - 0 of 96
+     -
+     -
+   * - K = 64, carrier ±0.02 cycle per symbol
+     - 0 of 95
+     - 0
+     - 1 of 96
+     - 0
+     - 0
+   * - K = 64, Doppler rate ±9.5e-7 cycle per symbol²
+     - 1 of 96
+     - 1
+     - 0 of 96
+     - 0
+     - 0
+
+What the model shows, on these counts:
+
+* Slips against the channel truth fall at K = 1,024 from 12 to 1
+  (default) and from 7 to 3 (lean) of about 700 detected bursts, and the
+  bursts lost fall from 34 to 21 and from 39 to 31. These counts cannot
+  show the bound of 1e-4, and the budget expects the pull-in to miss it.
+  Synchronization failures fall from 13 to 7 in the default build but rise
+  from 8 to 15 in the lean build, 9 of them in the third run. Of the 9
+  failures of the new loops in that run, 6 tracked with RMS phase and
+  timing errors as small as those of the present loops, which decoded the
+  same bursts, so they look like noise failures near the threshold. One
+  slipped by a quarter cycle where the present loops failed too, one held
+  its strobe 0.46 symbol off for the whole burst, which the timing S-curve
+  does not explain, and one had a timing error of 0.12 symbol on average
+  (a side check on the model, not a make target). At K = 64 the two versions are level within the counts.
+* No job started off the first data symbol with the new loops, against 11
+  and 16 with the present ones. Those jobs are what makes the lean build
+  miss more bursts with the present loops (30 against 21 on the same 720
+  bursts, 4.05 % against 2.45 % in ``make link-sync``). All 6 of the first
+  run's lean build began on the first data symbol (the first 40 symbols
+  agree at no shift) and slipped later, by a symbol of the strobe in 4 and
+  by half a cycle of the carrier in 2. The alignment test of the link
+  scripts scores the whole burst, so it counts such a burst as missed
+  instead of slipped. The fix is the loops, which left none of these jobs
+  in either build (the lean build missed 15 of 720), and the alignment test
+  should score only the start of the burst, which is not changed here.
+  Acquisition and lead verification alone missed 20 and 18 of another 1,000
+  bursts in the default and the lean build (a side check on the model at
+  4.48 dB, not a make target).
+* The loops recover a quarter-cycle carrier step in the narrow stage: 2
+  synchronization failures in 48 against 13 with the present loops.
+* Pilot verification removed every noise job that the present loops
+  stored, and the missed bursts did not rise at K = 1,024 (14 against 21
+  and 15 against 30). It still drops some real bursts: 5 against 4 missed at
+  K = 64 in the default build and 2 drops in 48 bursts at the frequency
+  edge, more than the budget's 2.9e-4 and 6.1e-5 (review row P1).
+* With the correction allowed from group 1 it fired in 39 of 467 detected
+  K = 1,024 bursts of the default build, mostly in the pull-in, and the
+  slips rose from 0 to 3 and the missed bursts from 9 to 13 on the same 480
+  bursts. Confined to the narrow stage it fired 3 times in about 1,400
+  bursts and recovered the quarter-cycle steps below.
+* The symbol-clock edges of ±100 ppm and the carrier edges of ±0.02 cycle
+  per symbol cost nothing measurable. The present loops slipped on 2 of 45
+  bursts at the clock edge in each build, about their rate without it. At the Doppler-rate limit the steady
+  lag was 0.02 to 0.03 cycle as budgeted, and 2 of 46 K = 1,024 bursts and
+  1 of 96 K = 64 bursts slipped (one examined slip happened in the pull-in,
+  before the rate mattered).
+
+The RTL stage needs the following, with cell counts estimated, not
+synthesized:
+
+* fol_sync: two fixed gain sets (the narrow ones are 3 times a shift) with
+  the weight shift by the class of the term, the stage from the group count,
+  the frequency load at the switch from a 24-bit sum of frequency
+  differences over the 32 data updates, and the quarter-cycle phase step.
+  The rate integrator, its clamp and the programmable shifts go. About
+  +100 cells.
+* fol_mf: the class bits of each error term, the group vector into the
+  leaky sum (two 14-bit add-and-halve paths), the 77/32 angle test and the
+  quarter decision, the verification sum (reusing ``vfy`` after the lead),
+  and the group count. About +800 cells.
+* fol_spill and fol_regs: the drop of a stored burst, which rewinds the
+  write position as a channel reset does, a drop counter of its own, and a
+  correction count in a reserved byte of the header and status record.
+  About +250 cells.
+* The context record: the new state (sum 26 bits, group count 3, frequency
+  sum 24, class 2, correction count 4) needs about 59 bits, against 26 freed
+  (``rate``, ``trate`` and the reserved bits of the sync slice) and the 12
+  of ``vfy`` after the lead. The remaining 21 bits must come from another
+  field, for example the fade slope, which is off at reset, so the record
+  stays at 512 bits.
+
+The four front-end units would grow by about 1,150 cells, inside the
+allowance of 118,000 (110,135 today). Before the RTL the model still needs
+a timing-slip statistic (review row P4), a pilot verification that does not
+drop real bursts in the pull-in (P1), and the joint frequency estimate over
+preamble and lead (P6).
+
 Area
 ~~~~
 

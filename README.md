@@ -127,6 +127,8 @@ These targets run outside CI:
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
+| `make link-budget` | the carrier and timing loop budget of the architecture document (section Tracking loop budget), from the error detectors of the bit-exact matched filter | 2 minutes on one core |
+| `make link-track-paired` | slips against the channel truth, synchronization failures, missed bursts, slip corrections and pilot-verification drops of the pilot-anchored loops (on a copy of the model's front end, in floating and fixed point) against the present loops on the same bursts, K = 1,024 and 64, both builds, and at the range edges (`TRACK_ARGS`) | 13 minutes for 240 K = 1,024 bursts a build with two loop versions on 2 workers, and 3 minutes for 400 K = 64 bursts a build with three on 3 workers, of a busy machine |
 | `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers, 23 minutes on 2 workers of a busy machine |
 | `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
 | `make link-level` | received, missed and failed K = 64 bursts per input amplitude over the input range (32 to 1,024 LSB in half-octave steps) at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, each amplitude judged against 512 LSB by a paired test, with the gain, the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0 | 11 minutes on 3 workers and 28 minutes on 2 workers of a busy machine |
@@ -278,7 +280,20 @@ busy machine.
   lean build, still far above the target, and its review found a pilot
   weight next to the stability limit and an unstable timing integrator, so
   it was not taken either (architecture document, section Loops and
-  slips).
+  slips). The pilot-anchored loops of the tracking loop budget, which exist
+  only in a copy of the front-end model (`dv/link/track.py`), slipped on 1
+  of 706 and 3 of 705 paired K = 1,024 bursts (default and lean build),
+  against 12 of 699 and 7 of 690 for the present loops
+  (`make link-track-paired`). Those counts cannot show the target, and the
+  budget expects the pull-in from the acquisition's frequency error to miss
+  it. Their RTL is not written.
+- The pilot-anchored loops of the model copy have open weaknesses, each in
+  the design review's rows P1 to P7: in the lean build their
+  synchronization failures rose from 8 to 15 of 720 paired K = 1,024 bursts
+  (one burst held its strobe 0.46 symbol off throughout), pilot
+  verification still drops some real bursts at K = 64 and at the frequency
+  edge, nothing detects a timing slip, and the detection budget has not
+  been redone with pilot verification.
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
