@@ -257,16 +257,48 @@ burst level, and with F there the floor still stays 1.10 times or more
 above the largest value ahead of the next peak at every γ. A real rise of
 the background by more than 3 dB is followed with a time constant of 32,768
 samples (0.33 s) until it is within 3 dB, and at ``noise_shift`` from there.
-The slow path needs the 7 extra fraction bits of ``noise_frac``, because a
-shift of 15 on the 4 fraction bits of ``noise`` would round every step to
-0. The normal path keeps its 4 fraction bits and rounds down, so in noise
-F settles up to 2^(noise_shift − 4) LSB under L. At small input levels this
-leaves a floor in noise too, and the early-commit check at 20 to 30 dB
-relies on it. The same offset costs weak inputs detections. At Es/N0 0.8 dB
-the floor at the commit is 0.28 for a burst of 24 LSB against 0.19 at the
-nominal 512 LSB, and 8 of 64 such bursts are not committed against 1
-(``make link-level``). Several strong bursts in a row that are not received raise F further,
-as a rise of the background would.
+Both paths average on the 23-bit accumulator of ``noise`` and its 7 extra
+fraction bits ``noise_frac``, because the 4 fraction bits of ``noise`` alone
+would round every step of the slow path to 0 and leave F up to
+2^(noise_shift − 4) LSB under L in noise. On the wide accumulator the floor
+level settles at most 2^(noise_shift − 11) LSB low (1/8 LSB at the reset
+shift). The tests of steps 5 to 7 take F rounded to whole LSB, ``(noise +
+8) >> 4``, because rounding down would still leave F up to 1 LSB low, a few
+per cent of the noise level at 32 LSB. What remains is the rounding of L to
+whole LSB, so the ratio F/L, and with it the strong-signal floor, is nearly
+the same at every input level. The earlier rule averaged on ``noise`` alone. Its offset of up to
+16 LSB was a large share of the noise at small input levels, so the floor
+at the commit rose from 0.19 at 512 LSB to 0.28 at 24 LSB at Es/N0 0.8 dB
+and 8 of 64 such bursts were not committed against 1. Several strong bursts
+in a row that are not received raise F further, as a rise of the background
+would.
+
+Without that offset, the strong-signal floor in noise is close to 0 at every
+level, so a noise crossing of ``ACQ_THR`` just ahead of a strong burst is
+held for 12 samples and committed before the burst's own peak, which comes
+about 63 samples after the burst starts. The old offset hid this case at
+512 LSB and Es/N0 of 20 to 30 dB, where the noise is only 10 to 20 LSB and
+F sat far under L. A candidate therefore records whether it was captured
+in quiet, with L² ≤ 2·F² (``cand_quiet``), and at the end of its hold a
+quiet candidate is dropped instead of committed when the level as read is
+above 2·F. Search then goes on and captures the burst's own peak. A
+candidate at the real peak of a burst is never dropped. L has followed the
+preamble for 63 samples by then, so it rises by at most 5 % over the hold,
+and a candidate captured with L ≤ 1.41·F still has L ≤ 1.49·F at its end.
+A noise candidate ahead of a burst 20 dB or more above the noise is dropped
+once the burst has been in the history for about 5 samples, which covers
+candidates captured up to 7 samples ahead of the burst.
+
+A noise crossing earlier than that commits before the burst arrives, as a
+false commit of the detection budget, and the rule cannot tell it from a
+burst. With the offset gone such commits come back at small input levels at
+the crossing rate of the budget. In a side check on the model, which is
+not a make target, pure noise of 16 LSB per component was committed 2 times
+in 240,000 samples with the wide accumulator and never with the earlier
+rule. The early-commit check of ``make
+link-acq-early`` counts a commit in the 64 samples ahead of a burst as
+early, so over its 1,000 clean starts about 0.5 such commits are expected
+per run. It found none on seed 1 or on seed 2.
 
 Behind a received burst the level estimate restarts from F at the clean
 start and is held for the first seven samples, which cover the rest of the
@@ -289,6 +321,141 @@ patterns that far apart. Because the sum is coherent with the phase that
 fol_acq found on the preamble, the complement of a lead pattern is refused
 as well, except in the default build at LEAD_LEN = 24, where fol_fade's
 lead estimate takes the sign from the last lead symbols.
+
+Burst gain
+~~~~~~~~~~
+
+The stages behind fol_acq work in absolute units. fol_mf enters each
+interpolant into its history in steps of 256 (64 input LSB at unit gain),
+fol_fade premultiplies by a gain estimate that grows with the input, and
+fol_fade's and fol_mf's saturations sit at fixed values. fol_sync therefore
+scales every burst in its derotator by a gain G taken from the level
+estimate L that fol_acq writes at detection. L stays in the record's common
+part until the burst ends, so fol_sync computes G again in every slot and no
+record bit is added.
+
+With L' = max(L, 16), p the position of the leading one of L' (4 to 10) and
+f the three bits under it, the gain is G = T(f)·2^e/128 with e = 8 − p and
+T(f) = round(3712/(17 + 2f)), which gives
+
+.. list-table::
+   :header-rows: 1
+
+   * - f
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - T(f)
+     - 218
+     - 195
+     - 177
+     - 161
+     - 148
+     - 137
+     - 128
+     - 120
+
+T(f) is 464 divided by the centre of the eighth of an octave that f selects,
+so G·L stays between 436 and 491 for every L from 16 to 2,047, within
+−0.54 and +0.49 dB of 464. A level of 464 is what L reads for a burst of
+512 LSB at Es/N0 0.8 dB (465 on average in the model), the operating point
+of the detection budget. Bursts at the nominal level there get T = 128 and
+e = 0, the arithmetic of a design without the gain. L measures signal and
+noise together, as it must for the saturations and the window. At higher SNR
+the same G·L leaves more of it to the signal, and a noise-free burst
+reaches 1.5 to 1.7 times the nominal interpolant level, up to about 3,500
+(L is 268 to 314 for 512 LSB at 30 dB, depending on the carrier phase). The
+history of the default build then clips, as it did at 1,024 LSB without the
+gain, where every burst at 10 dB decoded. Below L = 16 the gain stays at its
+largest value, 27.25. Over the input range of the interface specification
+e runs from 4 (32 LSB at high SNR, L 16 to 18) to −2 (1,024 LSB at 0.8 dB,
+where L reaches 1,024 and more on some bursts).
+
+The gain multiplies the sine and cosine of the NCO before the derotation
+products, ``c' = (COS·T + 64) >> 7``, and the sum of products is rounded and
+shifted by 16 − e instead of 16. c' reaches 27,902 and needs 16 bits signed,
+so the products are 12 × 16 bits. Their sum needs 28 bits signed for a
+full-scale sample on both components (at most 8.08e7) and is held in 29.
+The gain is applied ahead of the 10-bit rounding of the derotated sample,
+so a weak burst gains resolution from the 16-bit products and not just a
+shifted copy of its coarse samples. fol_sync finds
+the leading one and looks up T in cycle 0 from the slot input. One 15 × 8
+multiplier scales the cosine in cycle 2 and the sine in cycle 3. Two
+12 × 16 multipliers form the cosine products in cycle 3 and the sine
+products in cycle 4, in place of the four multipliers of one cycle before
+the gain, and cycle 5 rounds, shifts by one of seven amounts and saturates.
+The Farrow stages move two cycles later, so the output token is final from
+cycle 14 of 20. No divider is involved, because T is a constant table over
+the mantissa of L. Sharing the multipliers keeps the front end inside its
+cell budget (section Area).
+
+The resolution comes from the loops and the window. fol_mf divides its
+carrier and timing error terms by amp, its running mean of the symbol
+amplitude, so to first order their slope does not depend on the level. The
+level still enters in two ways. The 5-bit history rounds in a fixed step of
+256, not a fixed share of the signal. In a noise-free check on the model
+(16 bursts, lean build, ideal interpolants turned by 0.02 cycle) the mean
+carrier term took values from 17 to 27 against 20.5 between 0.25 and 2
+times the nominal level, with no trend but with that spread. Where the
+history clips, amp comes from clipped outputs while the small quadrature
+term Q' does not clip, so the error slope rises by the share that clipping
+takes off amp.
+
+The level that fol_fade and fol_mf see spreads for four reasons, and the
+table is only one of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Part
+     - Spread of the signal level
+   * - Table steps (eight per octave)
+     - 1.12 (436 to 491)
+   * - Noise of L at the commit, 512 LSB at Es/N0 0.8 dB
+     - about ±7 % RMS
+   * - Share of noise in L, Es/N0 0.8 dB to 30 dB
+     - 1.0 to 1.6
+   * - Carrier phase against the I/Q magnitude of L
+     - about ±7 %
+
+Taken together the signal level spans about 0.85 to 1.7 times the nominal
+interpolant level, a factor of 2 (4 behind fol_fade). A power-of-two table
+would multiply that by another factor of up to 2 (4 behind fol_fade), while
+eight steps per octave add 1.12. The loop design tolerates the rest. At the
+low end and up to about 1.7 times nominal in the lean build the history
+does not clip, and the slope stays that of the nominal level. At the top of
+the default build, behind fol_fade, the premultiplied sample reaches about
+6,400 against the 3,712 at which the history clips, and the error slope
+rises by about 1.7 by estimate. The phase gain per update of the first carrier stage
+(2^-4 at ``carrier_kp`` = 4) then reaches about 0.11, a factor of 2.4 under
+the stability limit of about 0.255 that the loop delay sets (section Loops
+and slips). That happens only at high SNR, where the loop noise is small.
+Natural frequency and damping follow the square root of the loop gain, so
+they move by at most 30 % there, against the factor of two of one narrowing
+step. A finer table would gain little, because L itself spreads by about
+7 % from burst to burst at low SNR.
+
+fol_acq, the 2-bit history and the strong-signal floor already work on
+ratios, so the gain is applied only behind them. The float twin has no
+derotator and no level, so it is unchanged. The ideal-synchronization path
+of the link scripts feeds fol_mf with four times the input times G, for the
+L that acquisition settles on, which it takes as the mean of
+(|I| + |Q|)/2 over the 64 preamble samples. fol_acq's L is a running
+average that starts from the floor level at the start of the preamble, so
+it reads a few per cent lower (about 297 against 318 at 512 LSB and 30 dB,
+about 2 % at Es/N0 0.8 dB) and the two can fall into neighbouring table
+entries. The reference then runs up to one table step (12 %) off the real
+receiver's level. Near BER 1e-4, where the reference is used, the level
+sits near the nominal level. With this reference, the fixed-point
+receivers of ``make link-fixed`` reach BER 1e-4 at 3.97 and 4.01 dB for
+K = 1,024 and at 7.27 and 7.32 dB for K = 64 in the default and the lean
+build, against 3.98, 4.04, 7.30 and 7.31 dB without the gain.
 
 Loops and slips
 ~~~~~~~~~~~~~~~
@@ -1158,6 +1325,14 @@ the verification term. fol_sync and fol_fade change only in their mode
 decode. The cell counts have not been measured, because the RTL is not
 written yet.
 
+The burst gain adds to fol_sync a leading-one detector, the table of T, one
+15 × 8 multiplier shared by the cosine and the sine, a seven-way rounding
+shift and one more bit on the derotation products. It pays for them by
+forming the four derotation products on two multipliers over two cycles.
+``make synth-unit`` gives 20,687 cells for fol_sync against 20,662 before,
+and 33,981 cells for fol_acq against 33,358 (synthesis document, section
+Front-end budget).
+
 Measured results
 ~~~~~~~~~~~~~~~~
 
@@ -1214,26 +1389,33 @@ of ``make link-sync``, for time.
        at 20 dB, 8-symbol guard, ±0.02 cycle per symbol, K = 64, 200
        pairs per kind
      - none
-     - no preamble 1, other lead 1, against 111 and 106 before the floor
-       rule
+     - no preamble 2, other lead 2, against 111 and 106 before the floor
+       rule (1 and 1 before the burst gain), missed
      - ``make link-acq-behind``
    * - Same, K = 1,024, 80 pairs
      - none
-     - 6, against 76 before the floor rule, missed
+     - 7, against 76 before the floor rule (6 before the burst gain),
+       missed
      - ``make link-acq-behind``
    * - Weak burst (Es/N0 0.8 dB) lost behind a 20 dB or 30 dB received
        burst, 8-symbol guard, offsets 0 and ±0.02, K = 64, 300 pairs each
      - as alone
-     - 19 and 12, against 37 and 50 before the level restart
+     - 7 and 5, against 37 and 50 before the level restart (19 and 12
+       before the burst gain)
      - ``make link-acq-behind``
    * - Same weak burst with nothing ahead of it, 300 bursts
      -
-     - 13, against 13 before
+     - 9, against 13 before the level restart (13 before the burst gain).
+       At −0.02 cycle per symbol 6 of 100 are lost against 5, so the
+       check fails on that case
      - ``make link-acq-behind``
 
 The rows of ``make link-acq-paired`` were measured before the floor and
 level rules of review rows F1 and F2. ``make link-acq-early`` passed again
-with those rules (no early commit in 2,000 bursts). The
+with those rules (no early commit in 2,000 bursts), and with the burst gain
+and the floor rules of section Early commits on seeds 1 and 2. The
+``make link-acq-behind`` rows were measured with the burst gain, and the
+figures before it come from the same pairs on the model without it. The
 rows of ``make link-acq-behind`` compare the same burst pairs with and
 without those rules. At K = 1,024 most of the bursts still lost follow a
 commit in the data of the burst that is not received. That commit passed
