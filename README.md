@@ -295,7 +295,7 @@ busy machine.
   and the design matches the model on every spilled LLR, header and result.
   A clock offset of 100 ppm is a timing rate of ±52 in the units of the
   header's timing field, while the bursts of `test_model_clock.py` at Es/N0
-  10 dB end with −114 and −247 at +100 ppm and −147 and −347 at −100 ppm
+  10 dB end with −408 and −322 at +100 ppm and −358 and −126 at −100 ppm
   (default and lean build). The proportional path follows the drift, and
   the integrator carries the random walk of the slips bullet above, so the
   timing field does not tell software the terminal's clock offset. No link
