@@ -328,65 +328,65 @@ own footprint and is the same in both builds.
      - Cells, lean
      - Cell area, lean (µm²)
    * - fol_acq
-     - 33,786
-     - 4,150.8
+     - 34,202
+     - 4,270.3
      - 0
-     - 33,786
-     - 4,150.8
+     - 34,202
+     - 4,270.3
    * - fol_sync
-     - 20,689
-     - 2,518.1
+     - 20,319
+     - 2,548.8
      - 0
-     - 20,689
-     - 2,518.1
+     - 20,331
+     - 2,543.5
    * - fol_fade
-     - 24,135
-     - 2,950.1
+     - 24,153
+     - 3,022.1
      - 0
      - absent
      - absent
    * - fol_mf
-     - 31,525
-     - 3,843.4
+     - 32,246
+     - 3,994.2
      - 0
-     - 31,525
-     - 3,843.4
+     - 32,246
+     - 3,994.2
    * - fol_ingress
-     - 13,587
-     - 1,589.3
+     - 13,591
+     - 1,586.9
      - 6,224.4
-     - 13,580
-     - 1,588.8
+     - 13,776
+     - 1,620.5
    * - fol_spill
-     - 24,590
-     - 3,127.3
+     - 24,451
+     - 3,123.9
      - 1,530.0
-     - 24,514
-     - 3,121.1
+     - 24,446
+     - 3,124.9
    * - fol_jobq
-     - 11,157
-     - 1,502.7
+     - 11,259
+     - 1,522.5
      - 1,692.4
-     - 11,167
-     - 1,514.8
+     - 11,313
+     - 1,525.2
    * - fol_siso
-     - 37,803
-     - 4,701.4
+     - 37,542
+     - 4,663.9
      - 817.2
-     - 36,319
-     - 4,531.4
+     - 36,114
+     - 4,501.0
    * - fol_ilv
-     - 29,806
-     - 3,877.7
+     - 29,747
+     - 3,873.1
      - 919.3
-     - 29,806
-     - 3,877.7
+     - 29,747
+     - 3,873.1
    * - fol_out
-     - 2,702
-     - 396.0
+     - 2,937
+     - 415.0
      - 0
-     - 2,702
-     - 396.0
+     - 2,937
+     - 415.0
    * - fol_regs
      - 33,315
      - 4,232.7
@@ -401,20 +401,20 @@ own footprint and is the same in both builds.
      - 28.6
    * - fol_top glue
      - 33
-     - 2.4
+     - 2.6
      - 0
      - 33
-     - 2.4
+     - 2.6
    * - Total
-     - 263,446
-     - 32,920.7
+     - 264,113
+     - 33,284.6
      - 11,183.2
-     - 237,566
-     - 29,794.1
+     - 238,590
+     - 30,119.9
 
 The lean build leaves out ``fol_fade`` and the max* table, which saves
-3,126.6 µm² of standard cells. Of that, 1,484 cells (170.0 µm²) are the
-max* table in fol_siso. fol_spill, fol_jobq and fol_regs differ by 76, 10
+3,164.7 µm² of standard cells. Of that, 1,428 cells (162.9 µm²) are the
+max* table in fol_siso. fol_spill, fol_jobq and fol_regs differ by 5, 54
 and 188 cells between the builds although their RTL is the same in both,
 which is within the spread between runs of the flow (see Area before and
 after the area review).
@@ -436,60 +436,60 @@ unit.
      - End point
      - Slack, lean (ps)
    * - fol_acq
-     - 926.5
-     - ``u_acq/metric_h_r[36]``
-     - ``u_acq/hi_r[9]``
-     - 926.5
+     - 1,037.9
+     - ``u_acq/u_slot_input/o_cyc[1]``
+     - ``u_acq/ref_energy_r[13]``
+     - 1,037.9
    * - fol_sync
-     - 1,458.4
-     - ``u_sync/w_im_r[11]``
-     - ``u_sync/interp_r[37]``
-     - 1,458.4
+     - 1,325.9
+     - ``u_sync/u_slot_input/o_tok[480]``
+     - ``u_sync/state_out[102]``
+     - 1,353.0
    * - fol_fade
-     - 1,560.6
-     - ``g_fade.u_fade/cyc_r[4]``
-     - ``g_fade.u_fade/prod_ri_r[27]``
+     - 1,529.0
+     - ``g_fade.u_fade/u_slot_input/o_cyc[1]``
+     - ``g_fade.u_fade/prod_ii_r[27]``
      - absent
    * - fol_mf
-     - 831.6
+     - 789.3
      - ``u_mf/u_scale/amp_pos_r``
-     - ``u_mf/ec_prod_r[26]``
-     - 831.6
+     - ``u_mf/ec_prod_r[28]``
+     - 789.3
    * - fol_ingress
      - 1,654.2
      - ``i_s_axis_tuser[1]``
      - ``u_ingress/u_fifo/slots_r[8][30]``
-     - 1,659.0
+     - 1,653.5
    * - fol_spill
-     - 1,991.0
+     - 1,994.3
      - ``i_m_axi_awready``
      - ``u_spill/u_wr/trk_r[135]``
-     - 2,000.0
+     - 1,994.8
    * - fol_jobq
-     - 1,505.5
+     - 1,452.6
      - ``i_m_axi_rvalid``
-     - ``u_jobq/g_bank[1].u_bank_ram`` macro
-     - 1,454.7
+     - ``u_jobq/g_bank[1].u_bank_ram/g_macro.g_tile_row[2].g_tile_col[0].g_fakeram7_64x25.u_macro/ce_in``
+     - 1,452.6
    * - fol_siso
-     - 1,161.7
-     - ``u_siso/u_dp/s2_tag_r[20]``
-     - ``u_siso/u_dp/cor_r[74]``
-     - 1,390.9
+     - 1,204.2
+     - ``u_siso/u_dp/s2_tag_r[21]``
+     - ``u_siso/u_dp/cor_r[130]``
+     - 1,407.5
    * - fol_ilv
-     - 1,717.7
+     - 1,717.9
      - ``u_ilv/outer_r``
-     - ``u_ilv/u_ext_ram`` flop tail ``tail_rdata_r[40]``
-     - 1,717.7
+     - ``u_ilv/u_ext_ram/g_macro.g_tail.tail_rdata_r[40]``
+     - 1,717.9
    * - fol_out
-     - 1,853.9
-     - ``i_m_axi_wready``
-     - ``u_out/o_w[5]``
-     - 1,853.9
+     - 1,890.9
+     - ``i_m_axi_bid[0]``
+     - ``u_out/o_aw[47]``
+     - 1,890.9
    * - fol_regs
-     - 1,615.2
-     - ``i_apb_paddr[10]``
-     - ``u_regs/u_cnt/o_busy_cnt[10]``
-     - 1,646.0
+     - 1,358.8
+     - ``u_acq/u_slot_input/o_tok[415]``
+     - ``u_regs/u_prof/o_hold_cnt[71]``
+     - 1,358.8
    * - fol_axi_wr_arb
      - 2,190.4
      - ``i_m_axi_wready``
@@ -499,19 +499,19 @@ unit.
      - 1,479.4
      - ``i_m_axi_bid[0]``
      - ``o_m_axi_bready``
-     - 1,478.8
+     - 1,479.4
 
 Every unit meets 320 MHz in both builds, with no negative slack anywhere, so
 no timing exception is needed. The start and end points are those of the
-default build. The tightest unit is ``fol_mf`` (831.6 ps), where the path
+default build. The tightest unit is ``fol_mf`` (789.3 ps), where the path
 runs from the scale sign through the carrier-error product. Next is
-``fol_acq`` (926.5 ps), from the held metric through the comparison that
-loads the candidate's upper bound. In ``fol_siso`` the worst default path
-runs through an ACS unit into the max* correction register, and the worst
-lean path, at 1,390.9 ps, lies in the extrinsic output stage
-(``u_dp/u_out``). The worst ``fol_ilv`` path runs from the half-iteration
-flag through the read address and the row divider of the extrinsic store
-into the read register of its flop tail.
+``fol_acq`` (1,037.9 ps), from the slot cycle count through the reference
+energy of the floor. In ``fol_siso`` the worst default path runs through an
+ACS unit into the max* correction register. The worst ``fol_regs`` path
+starts in the slot input of fol_acq, because the profile hold counts
+follow the front-end tokens. The worst ``fol_ilv`` path runs from the
+half-iteration flag through the read address and the row divider of the
+extrinsic store into the read register of its flop tail.
 
 Area before and after the area review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -630,7 +630,7 @@ Front-end budget
 The four front-end units (fol_acq, fol_sync, fol_fade and fol_mf) must
 together stay within 111,993 cells in ``make synth``, and each must meet
 320 MHz at the slow corner. In ``make synth`` of the present RTL (default
-build) they take 110,135 cells, 1,858 within the budget, and every unit
+build) they take 110,920 cells, 1,073 within the budget, and every unit
 meets 320 MHz.
 
 .. list-table::
@@ -642,30 +642,29 @@ meets 320 MHz.
      - Cell area (µm²)
      - Slack (ps)
    * - fol_acq
-     - 33,786
-     - 4,150.8
-     - 926.5
+     - 34,202
+     - 4,270.3
+     - 1,037.9
    * - fol_sync
-     - 20,689
-     - 2,518.1
-     - 1,458.4
+     - 20,319
+     - 2,548.8
+     - 1,325.9
    * - fol_fade
-     - 24,135
-     - 2,950.1
-     - 1,560.6
+     - 24,153
+     - 3,022.1
+     - 1,529.0
    * - fol_mf
-     - 31,525
-     - 3,843.4
-     - 831.6
+     - 32,246
+     - 3,994.2
+     - 789.3
    * - Total
-     - 110,135
-     - 13,462.4
+     - 110,920
+     - 13,835.4
      -
 
-The margin of 1,858 cells is about three times the 615 cells by which runs
-of unchanged RTL have differed. An earlier run, before the intake reset
-schedule added a token bit to every stage, gave 110,872 cells. The present
-run is smaller although the RTL grew, which is the spread between runs.
+The margin of 1,073 cells is less than twice the 615 cells by which runs
+of unchanged RTL have differed. The run before the burst gain, the floor
+rules and the shared slot input gave 110,135 cells.
 
 While the two-stage acquisition was designed, each unit was measured by
 ``make synth-unit`` in the default build, and the table below keeps those

@@ -183,9 +183,9 @@ cover points in `dv/sva/*_cov.sv`.
 | Mixed burst lengths of review finding R14 | drops counted | 1 pending drop on channel 0 in each of the two cases (142 of 143 and 140 of 141 bursts decoded bit-exact, every burst detected, no false alarm, 9.63 cycles per bit and iteration, deepest backlog 125, worst latency 23.47 ms, engine busy not measured because no channel sends two long bursts), measured on the present RTL, with the two-stage acquisition | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 157,888 | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 4,446 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
-| Setup slack at 320 MHz, slow corner, after synthesis | not negative | +831.6 ps worst (fol_mf) in both builds, no unit with negative slack, on the present RTL | `make synth` |
-| Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,135 (33,786, 20,689, 24,135 and 31,525) on the present RTL, each unit with positive setup slack at the slow corner (worst +831.6 ps, fol_mf). The `make synth-unit` runs of each unit as its own top gave 110,752 (33,499, 20,773, 24,234 and 32,246, worst +517.7 ps in fol_acq) on the RTL before the later level and floor changes of fol_acq and the rounding functions of the four units, against 111,760 on the earlier rules (`doc/synthesis.rst`). `make synth` was not run after the burst gain and the floor rules. `make synth-unit` gives 20,687 cells for fol_sync (929.2 ps of slack) against 20,662 before it and 33,981 for fol_acq (529.8 ps) against 33,358, about 110,783 for the four units by estimate | `make synth`, `make synth-unit` |
-| Standard-cell area | reported | 263,446 cells and 32,920.7 µm² in the default build, 237,566 cells and 29,794.1 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
+| Setup slack at 320 MHz, slow corner, after synthesis | not negative | +789.3 ps worst (fol_mf) in both builds, no unit with negative slack, on the present RTL | `make synth` |
+| Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,920 (34,202, 20,319, 24,153 and 32,246) on the present RTL with the burst gain and the floor rules, each unit with positive setup slack at the slow corner (worst +789.3 ps, fol_mf). The run before them gave 110,135 | `make synth` |
+| Standard-cell area | reported | 264,113 cells and 33,284.6 µm² in the default build, 238,590 cells and 30,119.9 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 182,230 generic cells, passes | `make synth-lean` |
 | Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing. fol_regs met setup (+102.1 ps) and hold (+26.6 ps) after global routing, and its detailed routing was stopped for memory. A third fol_siso run reached +145.5 ps after global routing again and was stopped at 80 % of the third detailed-routing pass with 1,413 violations left. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB). With the burst gain in the reference path the fixed-point receivers reach 3.97 and 4.01 dB, and the run gave −0.87 and −0.83 dB against a float point of 4.84 dB. The float receiver is unchanged, but its bit error rate is not monotonic where whole bursts fail (1.4e-4 at 4.16 dB, 2.6e-4 at 4.35 dB and 2.8e-4 at 4.65 dB), so the sweep placed its point far from the earlier run | `make link-fixed` |
