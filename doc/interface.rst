@@ -57,6 +57,27 @@ The block has two build parameters. ``FADE_EN`` (default 1) includes fade
 compensation, and ``MAXSTAR_EN`` (default 1) includes the max* correction
 table. The lean build sets both to 0. ``FEATURE`` reports which are present.
 
+Input level
+-----------
+
+Every link figure of this document and of the README holds for bursts whose
+complex-envelope amplitude at the stream port lies between 32 and 1,024 LSB
+of the 12-bit samples, that is −36 to −6 dBFS with 2,048 LSB as full scale.
+The nominal level is 512 LSB (−12 dBFS). Inside this range a burst is
+received as well as the same burst at the nominal level, because fol_sync
+scales every burst by a gain from the level estimate that fol_acq takes at
+detection (section Synchronization, sample by sample). Acquisition works on
+ratios and needs no gain. No register depends on the input level.
+
+The gain is not reported in the job header or the status record. The level
+estimate stays in the ``level`` field of the channel's record from detection
+to the end of the burst, so the gain of a burst in flight can be found from
+its record. Near the top of the range at low SNR the noise reaches the full
+scale of the samples (at 1,024 LSB and Es/N0 0.8 dB about 16 % of the
+samples have a component at ±2,047), and the figures include that clipping.
+Outside the range the block still works, but no figure is given. Below it,
+the gain stops at its largest value of 27.25 for level estimates under 16.
+
 Reset, quiesce and idle
 -----------------------
 
@@ -72,19 +93,30 @@ to a stream that keeps to the pacing rule of section Sample intake.
 
 To reset the block while the rest of the system keeps running, first set
 ``CTRL.QUIESCE``. The block then accepts no samples, starts no new AXI
-transaction, completes every transaction already started, and sets
-``STATUS.IDLE`` once no transaction is outstanding. Only then may you pulse
-``i_rst_n``. Clearing ``CTRL.QUIESCE`` without a reset resumes operation, but
-samples that arrived in the meantime were not accepted and bursts in progress
-are lost or flagged, depending on where they were.
+transaction and completes every transaction already started. ``STATUS.IDLE``
+reads 1 while ``CTRL.QUIESCE`` is set and the block has nothing left to do:
 
-``STATUS.IDLE`` does not wait for channel resets. Under quiesce no sample
-carries a reset, so resets go one per slot, and a reset that takes effect
-after ``STATUS.IDLE`` has risen still discards a burst being stored and moves
-its ring's write position and usage back. If you reset channels under
-quiesce before you change ``RING_BASE`` or ``RING_SIZE``, write
-``CH_RESET`` at least 500 cycles after setting ``CTRL.QUIESCE``, so that the
-intake is empty, and then wait 2,680 cycles (section Reset requests).
+- no AXI transaction is outstanding or about to start;
+- the intake FIFO is empty;
+- no channel reset is pending, and none is requested in that cycle;
+- no token is in flight in the front-end pipeline;
+- no profile copy released by a written-back token is still to be counted.
+
+Only then may you pulse ``i_rst_n``. Clearing ``CTRL.QUIESCE`` without a
+reset resumes operation, but samples that arrived in the meantime were not
+accepted and bursts in progress are lost or flagged, depending on where they
+were.
+
+Channel resets are part of ``STATUS.IDLE``, so you can write ``CH_RESET`` (or
+``CH_ENABLE``) at any time after setting ``CTRL.QUIESCE`` and then poll
+``STATUS.IDLE``. Every ``STATUS`` read whose setup phase comes after the
+access phase of that write reads 0 until every requested reset has taken
+effect at fol_spill and its token has been written back to fol_ingress. When
+it reads 1, no reset is left to move a ring's write position or usage back,
+and ``PROF_HOLD`` holds its final counts. If you reset channels under
+quiesce before you change ``RING_BASE`` or ``RING_SIZE``, you can therefore
+change them as soon as ``STATUS.IDLE`` reads 1. Section Idle gives the cycle
+at which the front end's part rises after the requests.
 
 No port accepts a transfer while the logic behind it is in reset.
 
