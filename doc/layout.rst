@@ -236,6 +236,10 @@ of ``fol_out``, ``fol_ilv`` and ``fol_jobq`` were taken with two threads
 (``PNR_CORES=2``) on a machine shared with other jobs at a load of 12 to 30
 on 8 cores, so they are several times what an idle machine needs.
 ``fol_spill`` ran with three threads beside one or two other layouts.
+The runs on the present budget (``fol_spill``, ``fol_siso``, ``fol_out`` and
+``fol_ingress``) used the RTL from before the burst gain, the shared slot
+input and the job queue split, which have since changed ``fol_spill`` and
+``fol_siso``.
 
 .. list-table::
    :header-rows: 1
