@@ -238,8 +238,7 @@ on 8 cores, so they are several times what an idle machine needs.
 ``fol_spill`` ran with three threads beside one or two other layouts.
 The runs on the present budget (``fol_spill``, ``fol_siso``, ``fol_out`` and
 ``fol_ingress``) used the RTL from before the burst gain, the shared slot
-input and the job queue split, which have since changed ``fol_spill`` and
-``fol_siso``.
+input and the job queue split, which have since changed all four units.
 
 .. list-table::
    :header-rows: 1
