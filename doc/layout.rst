@@ -76,8 +76,8 @@ differences:
        straps and had no VDD, which the final report rejects.
    * - ``MACRO_PLACEMENT_TCL``
      - ``syn/pnr_macros_<unit>.tcl``, where present
-     - fixed macro places for a unit whose macro placer result does not
-       route (``fol_siso``, below)
+     - fixed macro places for a unit where the macro placer turns pin edges
+       toward other macros (``fol_siso``, below)
 
 Port budget
 -----------
@@ -419,8 +419,9 @@ register, which is an RTL change, and the tiles need fixed places as in
    * - Unit
      - State
    * - fol_siso
-     - in detailed routing, with +385.2 ps of setup slack at WC after
-       clock tree synthesis and +419.6 ps after global routing
+     - in detailed routing with the fixed macro places, with +385.2 ps of
+       setup slack at WC after clock tree synthesis, +419.6 ps after global
+       routing and 10,824 violations after the first routing pass
    * - fol_regs
      - not laid out with the present budget. With ±62.5 ps it reached
        +102.1 ps of setup and +26.6 ps of hold slack after global routing.
@@ -438,15 +439,23 @@ The eight ``fakeregfile_32x46`` tiles of the alpha stores (6.08 × 16.8 µm)
 have their 152 signal pins on one short edge, on M4 at about 0.1 µm pitch,
 and obstruct M1 to M4 over the rest of the tile. The macro placer put three
 tiles in a row at the bottom left with 4 µm between them (the two halos),
-two of them with their pins facing the back of the next tile. Every net of
-those two pin edges must leave a channel 4 µm wide with no cells in it.
-Global routing has no overflow on any layer (M2 and M3 are the busiest at
-34 % and 31 %), because it does not model pin access, but a detailed-routing
-run of that placement left about 4,200 violations at 70 % of its first pass.
+two of them with their pins facing the back of the next tile, so every net
+of those two pin edges had to leave a channel 4 µm wide with no cells in it.
 ``syn/pnr_macros_fol_siso.tcl`` places the tiles instead in two columns at
 the left and right core edges, four a column spread over the height, with
 their pins facing the core. The unit keeps the common utilization and
 density, so its die stays 116.9 µm square.
+
+The channel is not the main source of the routing violations. Global routing
+has no overflow on any layer with either placement (M2 and M3 are the
+busiest at 34 % and 31 %), and the first detailed-routing pass ended with
+10,824 violations on the fixed places, against 11,200 on the placer's. The
+earlier run stalled at about 1,400 violations in its third pass, so the
+passes after the first decide the result. Where the remaining violations
+lie has not been read, because the router writes its report only every fifth
+pass. If they sit in the add-compare-select datapath, a lower
+``PLACE_DENSITY`` or ``CORE_UTILIZATION`` for ``fol_siso`` is the next
+floorplan change to try.
 
 What the layout does not cover
 ------------------------------
