@@ -3,7 +3,7 @@
 # Stack the alpha tiles in two columns at the core edges, pins facing the core
 # Every tile has its 152 signal pins on one short edge. The macro placer put
 # three tiles in a row with pins facing the back of the next tile across a
-# 4 um channel, which detailed routing could not clear.
+# 4 um channel with no cells in it.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
