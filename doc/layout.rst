@@ -400,7 +400,13 @@ synthesis. Its tree is three buffers deep for 465 registers, much shorter
 than the tree the budget assumes, and 153 outputs (``o_w``, ``o_aw`` and the
 event outputs) changed up to 66.7 ps before the 205 ps. Hold repair reached
 the platform limit of 20 % of the instances after 658 buffers with
-−37.7 ps left.
+−37.7 ps left. With the insertion delay of the budget set to 120 ps (155 ps in
+all) and the present RTL, ``make pnr UNIT=fol_out`` took 235 hold buffers,
+routed with no violation in 8.5 minutes on a 33.9 µm square die and met setup
+(+82.2 ps at WC), but missed hold at BC by 13.1 ps on ``o_w[32]``, again a
+register straight to its output that the estimate after global routing
+passed. A hold margin for the repair steps (``HOLD_SLACK_MARGIN``) of about
+20 ps would cover that difference. Neither change is in the repository.
 
 ``fol_ingress`` stopped in global routing with 176 overflows, all in the
 4 µm channel between two ``fakeram7_64x256`` tiles of the context store
@@ -421,7 +427,8 @@ register, which is an RTL change, and the tiles need fixed places as in
    * - fol_siso
      - in detailed routing with the fixed macro places, with +385.2 ps of
        setup slack at WC after clock tree synthesis, +419.6 ps after global
-       routing and 10,824 violations after the first routing pass
+       routing, 10,824 violations after the first routing pass and 1,698 after
+       the second
    * - fol_regs
      - not laid out with the present budget. With ±62.5 ps it reached
        +102.1 ps of setup and +26.6 ps of hold slack after global routing.
@@ -449,9 +456,9 @@ density, so its die stays 116.9 µm square.
 The channel is not the main source of the routing violations. Global routing
 has no overflow on any layer with either placement (M2 and M3 are the
 busiest at 34 % and 31 %), and the first detailed-routing pass ended with
-10,824 violations on the fixed places, against 11,200 on the placer's. The
-earlier run stalled at about 1,400 violations in its third pass, so the
-passes after the first decide the result. Where the remaining violations
+10,824 violations on the fixed places, against 11,200 on the placer's, and
+the second with 1,698 against 1,750. The earlier run stalled at about 1,400
+violations in its third pass. Where the remaining violations
 lie has not been read, because the router writes its report only every fifth
 pass. If they sit in the add-compare-select datapath, a lower
 ``PLACE_DENSITY`` or ``CORE_UTILIZATION`` for ``fol_siso`` is the next
