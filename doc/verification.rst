@@ -505,6 +505,18 @@ harness alone. The unit testbenches are built without toggle coverage. No
 target reads the toggle points of the block's own signals, about 38,000 bits
 in the default build, and counting them slowed every top-level simulation.
 
+Verilator counts the step from a signal's random initial value and the step
+back at reset as toggles. A port bit that the random state sets and reset
+clears would therefore count as toggled both ways in every test of the same
+seed, although no transfer drives it. The random value of a register also
+depends on its place in the hierarchy, so moving a register into another
+module changed which bits counted. The harness therefore calls a DPI-C
+function (``dv/tb/fol_tb_reset.cpp``) on the second clock edge of its first
+reset. It writes the counts so far to ``reset/`` beside the simulation's own
+coverage file and restarts them. ``make coverage`` takes lines, branches and
+cover points from both files, and port toggles only from the counts after
+the first reset. A harness simulation that leaves no such file fails.
+
 The table gives the CPU time of single tests, run at the same time on the
 present revision and on the revision before it, which counted toggles on
 every signal and sampled a waiting bus request in every cycle. Each side had

@@ -30,6 +30,9 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", 
 # Toggle points on every signal of the block (about 38,000 bits) made its
 # simulation 2.1 to 2.4 times slower, and make coverage reads none of them.
 TOGGLE_HARNESS = "fol_tb_top"
+# The harness writes the counts up to its first reset apart through this
+# DPI-C function, and make coverage takes no port toggle from them
+RESET_SNAPSHOT = ROOT / "dv" / "tb" / "fol_tb_reset.cpp"
 
 # A signal declaration without an initializer, which holds no line or branch point
 DECLARATION = re.compile(r"^\s*(input|output|inout|logic|wire|reg|bit|int|integer|(\w+::)?\w+_[te])\b[^=?']*$")
@@ -159,7 +162,14 @@ def coverage_plusargs(toplevel, sources, parameters, build_name, test_module, te
     # A list of test cases is named by its first one
     cases = [testcase] if isinstance(testcase, str) else list(testcase or ["all"])
     stem = "-".join([build_name.replace("/", "_"), test_module, cases[0], str(os.getpid()), str(_coverage_runs)])
+    (folder / "reset").mkdir(exist_ok=True)
     return [f"+verilator+coverage+file+{folder / stem}.dat"]
+
+
+def reset_snapshot(plusargs):
+    """Path of the harness's coverage snapshot of its first reset, from the coverage plusarg."""
+    path = Path(plusargs[-1].removeprefix("+verilator+coverage+file+"))
+    return path.parent / "reset" / path.name
 
 
 def run(
@@ -187,6 +197,8 @@ def run(
     counted = bool(COVERAGE_DIR) and coverage
     build_dir = BUILD / "cov" / build_name if counted else BUILD / build_name
     build_args = VERILATOR_ARGS + list(extra_args or [])
+    if toplevel == TOGGLE_HARNESS:
+        build_args.append(str(RESET_SNAPSHOT))
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     if counted:
         build_args += COVERAGE_ARGS
@@ -244,6 +256,9 @@ def run(
         exit_code = exc.code
         if not results_xml.exists():
             raise AssertionError(f"{test_module}: the simulation exited with {exit_code} and left no results") from exc
+    # A harness run that never reset would count its random initial state as port toggles
+    if counted and toplevel == TOGGLE_HARNESS and not reset_snapshot(plusargs).exists():
+        raise AssertionError(f"{test_module}: no coverage snapshot of the first reset at {reset_snapshot(plusargs)}")
     total, failed = get_results(results_xml)
     print(f"{test_module}: {total - failed} of {total} cocotb tests passed", flush=True)
     assert total > 0, f"{test_module} ran no test"

@@ -85,22 +85,35 @@ def parse_dat(path):
 
 
 def merge(build, data, out):
-    """Merge the build's data files with verilator_coverage and return the merged file."""
+    """Merge the build's data files with verilator_coverage.
+
+    Return the merge of every file and the merge of the files after the
+    harness's first reset. The counts up to that reset sit in reset/ and
+    give lines, branches and cover points but no port toggle.
+    """
     files = []
+    snapshots = []
     for folder in BUILDS[build]:
         files += sorted((data / folder).glob("*.dat"))
+        snapshots += sorted((data / folder / "reset").glob("*.dat"))
     if not files:
         raise CheckError(f"{build}: no coverage data in {data}; run make test first")
-    for path in files:
+    for path in files + snapshots:
         if path.stat().st_size == 0:
             raise CheckError(f"{path}: empty coverage file")
+    for path in snapshots:
+        if path.parent.parent / path.name not in files:
+            raise CheckError(f"{path}: reset snapshot without the coverage file of its run")
     merged = out / f"{build}.dat"
-    print(f"coverage: merging {len(files)} data files of the {build} build", flush=True)
-    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True)
+    print(f"coverage: merging {len(files)} data files and {len(snapshots)} reset snapshots of the {build} build",
+          flush=True)
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files + snapshots)], check=True)
+    after_reset = out / f"{build}_after_reset.dat"
+    subprocess.run(["verilator_coverage", "--write", str(after_reset), *map(str, files)], check=True)
     annotate = out / f"annotate_{build}"
     subprocess.run(["verilator_coverage", "--annotate", str(annotate), str(merged)], check=True,
                    stdout=subprocess.DEVNULL)
-    return merged
+    return merged, after_reset
 
 
 def load_points(merged, shipped):
@@ -199,8 +212,9 @@ def report_build(build, data, out, waivers):
     """Print the figures of one build and return its failures."""
     failures = []
     shipped = rtl_files(FILE_LISTS[build])
-    merged = merge(build, data, out)
-    rtl, user, ports = load_points(merged, shipped)
+    merged, after_reset = merge(build, data, out)
+    rtl, user, _ = load_points(merged, shipped)
+    _, _, ports = load_points(after_reset, shipped)
 
     # Tally points per unit
     tally = defaultdict(lambda: defaultdict(lambda: [0, 0, 0]))

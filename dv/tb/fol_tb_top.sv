@@ -116,4 +116,26 @@ module fol_tb_top
       .o_irq(irq)
   );
 
+`ifdef VERILATOR
+  // Restart the coverage counts on the second clock edge of the first reset.
+  // The random initial state of the block otherwise counts as a toggle of
+  // every port bit that it sets and that reset clears.
+  import "DPI-C" function void fol_tb_reset_snapshot();
+
+  // verilator coverage_off
+  bit reset_seen = 1'b0;
+  bit reset_settled = 1'b0;
+  // verilator coverage_on
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_seen && !reset_settled) begin
+      fol_tb_reset_snapshot();
+      reset_settled <= 1'b1;
+    end
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+`endif
+
 endmodule
