@@ -900,18 +900,25 @@ whole suite and was not run with them. In those files every bit of
 and ``c_ring_full`` and ``c_reprofile_at_burst_end`` are hit in the default
 build (the latter once, by the commit whose flip falls on the release).
 ``c_reset_job_pending``, which the spill unit tests hit before, is now hit at
-the top level as well. Seven bits in each build do not toggle, because
-no transfer that the interface section allows drives them. They stay in
-``dv/coverage/known_misses.tsv`` with that reason:
+the top level as well.
 
-* ``m_axi_araddr[0]``, ``[1]`` and ``[3]``, because every fetch burst starts
-  on a 32-byte ring unit;
-* ``m_axi_arlen[7]``, ``m_axi_awlen[5]`` and ``m_axi_awlen[7]``, because no
-  burst is longer than 16 beats;
-* ``m_axi_wstrb[0]``, because every write beat enables byte lane 0.
+Since the port toggles are counted only after the first reset, fourteen bits
+in each build do not toggle, because no transfer that the interface section
+allows drives them. They stay in ``dv/coverage/known_misses.tsv`` with that
+reason:
 
-The other bits of these ports below those limits (``m_axi_araddr[2]`` and
-``[4]``, for example) toggle only through their random value before reset.
+* ``m_axi_araddr[0]`` to ``[4]``, because every fetch burst starts on a
+  32-byte ring unit;
+* ``m_axi_arlen[4]`` to ``[7]``, ``m_axi_awlen[5]`` and ``m_axi_awlen[7]``,
+  because no burst is longer than 16 beats;
+* ``m_axi_awaddr[0]``, because the ring units and the result bases are
+  aligned to at least 8 bytes;
+* ``m_axi_wstrb[0]``, because every write beat enables byte lane 0;
+* ``m_axi_bid[1]``, because the write IDs are 0 and 1.
+
+The toggle check does not look at the valid signals. ``m_axi_awaddr[1]`` and
+``[2]`` and ``m_axi_awlen[4]`` and ``[6]`` count as toggled after the first
+reset, although no write burst sets them.
 
 Mutants
 -------

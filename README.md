@@ -199,7 +199,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none, with the burst gain and the floor rules, on seed 1 and on seed 2 (`ACQ_ARGS="--seed 2"`) | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.172, 0.155 and 0.623 against 0.195, 0.347 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.180, 0.310 and 0.890. Measured with the burst gain (0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922 before it) | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
-| Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
+| Top-level port bits toggling both ways | every bit | 369 of 412 bits in each build, counted after the first reset, 29 waived as tied off, the other 14 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in the default build, where the check is made. The lean build hits 37, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
 | Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 1,694 s on 3 workers of a busy machine | `make mutants` |
@@ -413,18 +413,22 @@ busy machine.
   fol_fade's estimate, or a cap per profile, is the proposed fix, not made
   (design review row G1).
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
-  reasons, are only port bits. Seven port bits in each build never toggle,
-  because no transfer of the interface section drives them
-  (`m_axi_araddr[0]`, `[1]` and `[3]`, `m_axi_arlen[7]`, `m_axi_awlen[5]`
-  and `[7]`, `m_axi_wstrb[0]`). They are listed, not waived. Verilator
+  reasons, are only port bits. Fourteen port bits in each build never
+  toggle after the first reset, because no transfer of the interface section
+  drives them (`m_axi_araddr[0]` to `[4]`, `m_axi_arlen[4]` to `[7]`,
+  `m_axi_awaddr[0]`, `m_axi_awlen[5]` and `[7]`, `m_axi_wstrb[0]`,
+  `m_axi_bid[1]`). They are listed, not waived. Verilator
   5.052 places the counter of a branch after its last statement, so a branch
   that ends in `return` is never counted however often it runs. The
   functions of fol_acq, fol_sync, fol_fade and fol_mf therefore assign a
   result and return once. fol_fade's `acc_add` and fol_mf's `err_round`
   keep their returns (two mutant rows sit on `acc_add`), so one line and one
-  branch of each stay uncounted, and their units pass without them.  Toggle counts include the
-  random values before reset, so some bits that the ports never drive count
-  as toggled, and several cover points read internal signals of fol_spill,
+  branch of each stay uncounted, and their units pass without them. The
+  toggle check does not look at the valid signals, so a bit also counts when
+  it changes while no transfer is offered. `m_axi_awaddr[1]` and `[2]` and
+  `m_axi_awlen[4]` and `[6]` count as toggled, although the alignments and
+  the 16-beat limit of the interface section leave them 0 in every write
+  burst. Several cover points read internal signals of fol_spill,
   fol_spill_wr and fol_jobq.
 - Mutants: two rows of the table are waived, the most allowed. M129 is
   equivalent at the ports of fol_siso_ctrl, but fol_siso_dp loads its stage
