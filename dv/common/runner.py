@@ -188,6 +188,10 @@ def run(
     build_dir = BUILD / "cov" / build_name if counted else BUILD / build_name
     build_args = VERILATOR_ARGS + list(extra_args or [])
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+
+    # A copy that holds several mutants behind a select runs the one named
+    if os.environ.get("FOL_MUTANT"):
+        plusargs.append(f"+fol_mutant={int(os.environ['FOL_MUTANT'])}")
     if counted:
         build_args += COVERAGE_ARGS
         plusargs += coverage_plusargs(toplevel, sources, parameters or {}, build_name, test_module, testcase)

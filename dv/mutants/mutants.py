@@ -696,6 +696,291 @@ def campaign_stages(row, top, python):
     return [(name, nodes) for name, nodes in stages if nodes]
 
 
+OPENERS = {"(": ")", "[": "]", "{": "}"}
+CLOSERS = {")", "]", "}"}
+LEAD_WORDS = {"assign", "return", "begin", "else"}
+
+# Select of the mutant copies that hold several rows; every module with a
+# row reads it once from the plusarg that the runner passes
+SELECT = "fol_mutant_id"
+SELECT_DECLARATION = f' int unsigned {SELECT}; initial if (!$value$plusargs("fol_mutant=%d", {SELECT})) {SELECT} = 0;'
+
+
+def guarded(text, old, new, select):
+    """Return the line with the row's change behind select, or None when no whole expression on the line holds it.
+
+    The change goes into a conditional operator around the smallest whole
+    expression that holds it: an operand between brackets or commas, the
+    right-hand side, a part of a conditional, a case label or, for a dropped
+    statement, the statement itself. Old and new text keep their types, so
+    with select false the line does what the old one did.
+    """
+    code = strip_comment(text)
+    if code.strip() != strip_comment(old).strip():
+        return None
+    new_code = strip_comment(new)
+    before = tokens_of(code)
+    after = tokens_of(new_code)
+    head = 0
+    while head < min(len(before), len(after)) and before[head][1] == after[head][1]:
+        head += 1
+    tail = 0
+    while tail < min(len(before), len(after)) - head and before[-1 - tail][1] == after[-1 - tail][1]:
+        tail += 1
+    first, last = head, len(before) - tail
+    if first == len(before) and len(before) == len(after):
+        return None
+
+    # Keep a dropped statement inside begin and end, so that an else below
+    # still belongs to the if above
+    if new_code.strip() == ";":
+        if before[-1][1] != ";":
+            return None
+        indent = code[: len(code) - len(code.lstrip())]
+        return f"{indent}begin if (!{select}) {code.strip()} end" + text[len(code.rstrip()):]
+
+    # Pair the brackets of the line
+    stack = []
+    partner = {}
+    for index, (_, tok, _) in enumerate(before):
+        if tok in OPENERS:
+            stack.append(index)
+        elif tok in CLOSERS and stack:
+            partner[stack.pop()] = index
+    opener_of = {close: opener for opener, close in partner.items()}
+
+    def is_width(opener):
+        """True for the width of a cast, a part select or a replication count, which must stay constant."""
+        close = partner[opener]
+        following = before[close + 1][1] if close + 1 < len(before) else ""
+        if before[opener][1] == "(" and following == "'":
+            return True
+        if before[opener][1] == "{" and following == "{":
+            return True
+        if before[opener][1] != "[":
+            return False
+        index = opener + 1
+        while index < close:
+            if before[index][1] in (":", "+:", "-:"):
+                return True
+            index = partner[index] + 1 if index in partner else index + 1
+        return False
+
+    # Find the innermost group around the change that may hold any expression
+    low, high = -1, len(before)
+    for opener, close in partner.items():
+        if opener < first and close >= last and opener > low and not is_width(opener):
+            if not any(is_width(other) and other < first and partner[other] >= last and other > opener for other in partner):
+                low, high = opener, close
+    if any(is_width(opener) and opener < first and partner[opener] >= last and opener > low for opener in partner):
+        # The change is inside a width: widen it to the whole cast or select
+        widths = [opener for opener in partner if is_width(opener) and low < opener < first and partner[opener] >= last]
+        outer = min(widths)
+        first = outer
+        last = partner[outer] + 1
+        if last < len(before) and before[last][1] == "'" and last + 1 in partner:
+            last = partner[last + 1] + 1
+
+    in_for = low > 0 and before[low][1] == "(" and before[low - 1][1] == "for"
+
+    def assignment(index):
+        """True if an = or <= token assigns rather than compares."""
+        tok = before[index][1]
+        if in_for:
+            return tok == "="
+        if low >= 0:
+            return False
+        level = 0
+        for k in range(index):
+            word = before[k][1]
+            if word in OPENERS:
+                level += 1
+            elif word in CLOSERS:
+                level -= 1
+            elif level == 0 and word in ("=", "<="):
+                return False
+        return level == 0
+
+    # Walk out to the bounds of the operand at the group's level
+    left = first - 1
+    while left > low:
+        tok = before[left][1]
+        if tok in CLOSERS and left in opener_of:
+            left = opener_of[left] - 1
+            continue
+        if tok in OPENERS or tok in (",", ";") or (tok in ("=", "<=") and assignment(left)):
+            break
+        if before[left][0] == "id" and tok in LEAD_WORDS:
+            break
+        left -= 1
+    right = last
+    while right < high:
+        tok = before[right][1]
+        if tok in OPENERS and right in partner:
+            right = partner[right] + 1
+            continue
+        if tok in CLOSERS or tok in (",", ";") or (before[right][0] == "id" and tok == "begin"):
+            break
+        right += 1
+
+    # Colons and question marks at the operand's level
+    level_tokens = []
+    index = left + 1
+    while index < right:
+        level_tokens.append(index)
+        index = partner[index] + 1 if before[index][1] in OPENERS and index in partner else index + 1
+    marks = [k for k in level_tokens if before[k][1] in ("?", ":")]
+    label = bool(marks) and not any(before[k][1] == "?" for k in marks)
+
+    # An operand that runs off either end of the line is part of a longer expression
+    if low < 0 and not label:
+        if right >= len(before):
+            return None
+        if left < 0 and not (before[0][0] == "id" and before[0][1] in LEAD_WORDS):
+            return None
+
+    start, end = left + 1, right
+    if label:
+        # Case label ahead of its colon
+        if last > marks[0]:
+            return None
+        end = marks[0]
+    elif marks:
+        # Narrow to the condition or the branch of a conditional that holds the change
+        while True:
+            inside = [k for k in marks if start <= k < end]
+            question = next((k for k in inside if before[k][1] == "?"), None)
+            if question is None:
+                break
+            depth = 0
+            colon = None
+            for k in inside:
+                if k <= question:
+                    continue
+                if before[k][1] == "?":
+                    depth += 1
+                elif before[k][1] == ":":
+                    if depth == 0:
+                        colon = k
+                        break
+                    depth -= 1
+            if colon is None:
+                return None
+            if last <= question:
+                end = question
+                break
+            if first > question and last <= colon:
+                start, end = question + 1, colon
+                continue
+            if first > colon:
+                start = colon + 1
+                continue
+            return None
+    if start >= end or first < start or last > end:
+        return None
+
+    # Put old and new text of the operand behind the select
+    shift = len(after) - len(before)
+    old_from = before[start][2]
+    old_to = before[end - 1][2] + len(before[end - 1][1])
+    new_from = after[start][2]
+    new_to = after[end - 1 + shift][2] + len(after[end - 1 + shift][1])
+    return code[:old_from] + f"({select} ? ({new_code[new_from:new_to]}) : ({code[old_from:old_to]}))" + text[old_to:]
+
+
+def select_of(row):
+    return f"({SELECT} == {int(row['id'][1:])})"
+
+
+def bank_copy(folder, rows):
+    """Copy rtl/ and put every row behind its select; return the rows that could not be put there."""
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    left_out = []
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(Path(row["file"]).name, []).append(row)
+    for name, mine in by_file.items():
+        target = folder / "rtl" / name
+        lines = target.read_text().splitlines(keepends=True)
+        placed = 0
+        for row in mine:
+            index = int(row["line"]) - 1
+            text = lines[index].rstrip("\n") if index < len(lines) else ""
+            wrapped = guarded(text, row["old"], row["new"], select_of(row)) if text.strip() == row["old"] else None
+            if wrapped is None:
+                left_out.append(row)
+                continue
+            lines[index] = wrapped + "\n"
+            placed += 1
+        if placed:
+            # Declare the select on the line that closes the port list, so that line numbers stay
+            header = next(k for k, line in enumerate(lines) if re.match(r"\s*\)\s*;", line))
+            lines[header] = lines[header].rstrip("\n") + SELECT_DECLARATION + "\n"
+        target.write_text("".join(lines))
+    return left_out
+
+
+LINT_ERROR = re.compile(r"%Error[^:]*: (\S+?\.sv):(\d+):")
+
+
+def bank_lint(folder, rows):
+    """Lint both builds of a bank copy and return the rows on lines that Verilator refuses."""
+    refused = []
+    for file_list, extra in (("fol.f", []), ("fol_lean.f", ["-GFADE_EN=0", "-GMAXSTAR_EN=0"])):
+        sources = [str(folder / "rtl" / Path(line.strip()).name) for line in (ROOT / "rtl" / file_list).read_text().splitlines()
+                   if line.strip() and not line.strip().startswith(("#", "-", "+"))]
+        result = subprocess.run(
+            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "fol_top", *extra, *sources],
+            capture_output=True,
+            text=True,
+        )
+        errors = {(Path(name).name, int(line)) for name, line in LINT_ERROR.findall(result.stderr)}
+        if result.returncode != 0 and not errors:
+            raise SystemExit(f"mutants: verilator cannot read the bank copy in {folder}\n{result.stderr[-2000:]}")
+        refused += [row for row in rows if (Path(row["file"]).name, int(row["line"])) in errors and row not in refused]
+    return refused
+
+
+def bank_of(row):
+    """Rows that run on one testbench share a copy: a unit's own, or the top level's."""
+    top = "dv/tests/top/" in row["test"] or "_top." in row["test"]
+    return "top" if top else row["unit"]
+
+
+def plan_banks(rows):
+    """Build one copy per bank with its rows behind selects; return the banks and the rows left to copies of their own."""
+    # Lint all rows behind their selects in one copy, and leave out the rows Verilator refuses
+    alone = []
+    folder = BUILD / "bank_lint"
+    candidates = list(rows)
+    for _ in range(len(rows) + 1):
+        left_out = bank_copy(folder, candidates)
+        for row in left_out:
+            print(f"mutants: {row['id']} has no whole expression on its line, so it gets a copy of its own", flush=True)
+        candidates = [row for row in candidates if row not in left_out]
+        refused = bank_lint(folder, candidates)
+        for row in refused:
+            print(f"mutants: {row['id']} does not lint behind a select, so it gets a copy of its own", flush=True)
+        alone += left_out + refused
+        candidates = [row for row in candidates if row not in refused]
+        if not refused:
+            break
+    shutil.rmtree(folder, ignore_errors=True)
+
+    # Copy each bank with its rows
+    banks = {}
+    for row in candidates:
+        banks.setdefault(bank_of(row), []).append(row)
+    plans = {}
+    for name, mine in sorted(banks.items()):
+        folder = BUILD / f"bank_{name}"
+        left_out = bank_copy(folder, mine)
+        alone += left_out
+        plans[name] = (folder, [row for row in mine if row not in left_out])
+    return plans, alone
+
+
 def prepare(row):
     """Copy rtl/ and apply the mutant; return the work folder, or None if its line is gone."""
     work = BUILD / row["id"]
@@ -722,6 +1007,10 @@ def mutant_env(work, args):
     )
     env.pop("FOL_COVERAGE_DIR", None)
     env.pop("FOL_TESTCASE", None)
+    env.pop("FOL_MUTANT", None)
+
+    # Stop the simulation at its first failing case, because one kills the row
+    env["COCOTB_MAX_FAILURES"] = "1"
 
     # Share the compiled Verilator runtime between mutants through ccache when the machine has it
     if shutil.which("ccache"):
@@ -842,7 +1131,14 @@ def select(rows, args):
 
 
 def run(args):
-    """Close every row of the table in CI: killed by its own test, proved, or waived."""
+    """Close every row of the table in CI: killed by its own test, proved, or waived.
+
+    The rows closed by a test share one copy of rtl/ per bank, each row
+    behind a select of its own, so that every testbench is built once per
+    bank. Each bank first runs its rows' tests with no row selected, and a
+    bank whose copy fails them hands its rows to copies of their own, as
+    does a row whose line holds no whole expression or whose build fails.
+    """
     rows = select(read_table(), args)
     if not rows:
         print("mutants: no row selected")
@@ -853,26 +1149,74 @@ def run(args):
         return 1
     BUILD.mkdir(parents=True, exist_ok=True)
     RESULTS.unlink(missing_ok=True)
+    start = time.monotonic()
+
+    # Put the rows closed by a test into banks
+    tested = [row for row in rows if closure(row) == "test"]
+    plans, alone = plan_banks(tested) if args.banks else ({}, tested)
+    print(f"mutants: {sum(len(mine) for _, mine in plans.values())} rows in {len(plans)} banks, "
+          f"{len(alone)} rows on copies of their own", flush=True)
+
+    # Check each bank with no row selected, which also builds its testbenches
+    def control(name):
+        folder, mine = plans[name]
+        env = dict(mutant_env(folder, args), FOL_MUTANT="0")
+        log = folder / "control.log"
+        log.write_text(f"mutants: bank {name} with no row selected\n")
+        runs = list(dict.fromkeys((row["test"], row.get("case", "")) for row in mine))
+        began = time.monotonic()
+        for test, case in runs:
+            outcome, _ = run_stage(folder, test.split(), dict(env, FOL_TESTCASE=case) if case else env, log, args.timeout)
+            if outcome != "passed":
+                print(f"mutants: bank {name} {outcome} on {test} {case} with no row selected, see {log}", flush=True)
+                return name, False
+        print(f"mutants: bank {name} passed {len(runs)} tests with no row selected in {time.monotonic() - began:.0f} s", flush=True)
+        return name, True
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        checked = dict(pool.map(control, sorted(plans, key=lambda name: -len(plans[name][1]))))
+    for name, passed in checked.items():
+        if not passed:
+            alone += plans.pop(name)[1]
 
     # Start the top-level tests first and the proofs next, as they take longest
     def cost(row):
-        top = closure(row) == "test" and ("dv/tests/top/" in row["test"] or "_top." in row["test"])
+        top = closure(row) == "test" and bank_of(row) == "top"
         return (not top, closure(row) != "proof")
 
+    bank = {row["id"]: name for name, (_, mine) in plans.items() for row in mine}
     todo = sorted(rows, key=cost)
     print(f"mutants: closing {len(todo)} rows on {args.jobs} workers", flush=True)
-    start = time.monotonic()
 
     def one(row):
-        verdict, seconds = check_one(row, args)
+        if row["id"] in bank:
+            verdict, seconds = check_banked(row, plans[bank[row["id"]]][0], args)
+            if verdict == "build error":
+                print(f"mutants: {row['id']} does not build in bank {bank[row['id']]}, so it gets a copy of its own", flush=True)
+                verdict, seconds = check_one(row, args)
+        else:
+            verdict, seconds = check_one(row, args)
         append_result(RESULTS, row["id"], {"verdict": verdict, "seconds": seconds})
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} in {seconds:.0f} s", flush=True)
         return row["id"], verdict
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = dict(pool.map(one, todo))
+    if not args.keep:
+        for folder, _ in plans.values():
+            shutil.rmtree(folder / "build", ignore_errors=True)
     print(f"mutants: {len(todo)} rows in {time.monotonic() - start:.0f} s", flush=True)
     return summary(rows, verdicts)
+
+
+def check_banked(row, folder, args):
+    """Run a row's own test on its bank with the row selected."""
+    start = time.monotonic()
+    log = folder / f"{row['id']}.log"
+    log.write_text(f"mutants: {row['id']} {row['file']}:{row['line']} selected in {folder.name}\n")
+    env = dict(mutant_env(folder, args), FOL_MUTANT=str(int(row["id"][1:])))
+    verdict = check_test(folder, row["test"].split(), row.get("case", ""), env, log, args.timeout)
+    return verdict, time.monotonic() - start
 
 
 def summary(rows, verdicts):
@@ -1047,6 +1391,8 @@ def main():
         each.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
         each.add_argument("--python", default=sys.executable)
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one row's test in seconds")
+    run_parser.add_argument("--no-banks", dest="banks", action="store_false",
+                            help="give every row a copy of its own instead of sharing one copy per bank")
     campaign_parser.add_argument("--timeout", type=int, default=2400, help="wall-clock limit of one stage in seconds")
     campaign_parser.add_argument("--top", action="store_true", help="run the top-level tests on unit-stage survivors")
     campaign_parser.add_argument("--record", action="store_true", help="write the first failing test of each kill into the table")
