@@ -13,6 +13,16 @@ ROOT = Path(__file__).resolve().parents[2]
 FORMAL = ROOT / "dv" / "formal"
 
 
+# The longest tasks of make formal, longest first. The list sets the start
+# order only, and a task missing from it still runs.
+LONGEST = [
+    "siso_ext_bmc",
+    "jobs_once_jobq_bmc",
+    "siso_ext_prove",
+    "metric_range_inner_warm_pair1",
+]
+
+
 def task_lines(sby):
     """Lines of the tasks section: a task name and its tags."""
     text = sby.read_text()
@@ -141,9 +151,15 @@ def main():
         print("formal: no proof found")
         return 1
 
-    # Start the bounded runs first and the short induction steps last
-    jobs.sort(key=lambda job: (kind(*job) == "split" and "step" in tags_of(*job),
-                               option(job[0], job[1], "options", "mode") != "bmc"))
+    # Start the longest tasks first, then the bounded runs, and the short
+    # induction steps last, so that no long task starts when the rest are done
+    def order(job):
+        name = job[0].stem + (f"_{job[1]}" if job[1] else "")
+        longest = LONGEST.index(name) if name in LONGEST else len(LONGEST)
+        return (longest, kind(*job) == "split" and "step" in tags_of(*job),
+                option(job[0], job[1], "options", "mode") != "bmc")
+
+    jobs.sort(key=order)
     start = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda job: prove(job[0], job[1], build, args.timeout), jobs))
