@@ -1055,8 +1055,8 @@ row is closed in one of three ways, and its ``known`` column says which.
      - What ``make mutants`` does
    * - Killed
      - empty, or ``killed by ...`` for a test added for the row
-     - applies the mutant to a copy of ``rtl/`` and runs the row's own test
-       on it
+     - runs the row's own test on a copy of ``rtl/`` that holds the mutant
+       (see Shared copies below)
    * - Proved equivalent
      - ``equivalent: proved by ...``
      - runs the row's proof (see Equivalence proofs below)
@@ -1080,11 +1080,65 @@ two waived rows.
 At the end the run prints, per unit and in total, how many rows are killed,
 proved equivalent, waived and not closed, and then every row that is not
 closed with its verdict. The verdicts also go to
-``build/mutants/results.tsv`` and the log of each mutant to
-``build/mutants/<id>/test.log``. Where ``ccache`` is installed, the mutants
-share compiled objects through ``build/mutants/ccache``: the Verilator
-runtime and every generated file that a mutant leaves unchanged. ``.ci/run``
-installs it. Without it the run gives the same verdicts, only more slowly.
+``build/mutants/results.tsv``. The log of a row on a shared copy goes to
+``build/mutants/bank_<bank>/<id>.log``, and that of a row on a copy of its
+own to ``build/mutants/<id>/test.log``. Where ``ccache`` is installed, the
+copies share compiled objects through ``build/mutants/ccache``: the
+Verilator runtime and every generated file that a mutant leaves unchanged.
+``.ci/run`` installs it. Without it the run gives the same verdicts, only
+more slowly.
+
+Shared copies
+~~~~~~~~~~~~~
+
+A testbench build takes far longer than a row's test (9 to 35 s for a
+unit testbench against 1 to 6 s for the test of a killed row, on two busy
+cores), so the rows closed by a test share their
+copies of ``rtl/``. The rows of a unit whose test runs on a unit testbench
+form one bank, and the rows killed by a top-level test form the ``top``
+bank. Each bank has one copy, in which the line of every row holds both
+texts behind a select of its own, for example M13:
+
+.. code-block:: systemverilog
+
+   if (((fol_mutant_id == 13) ? (cyc_r != '0) : (cyc_r == '0))) begin
+
+Every module with a row in the copy declares ``fol_mutant_id`` on the line
+that closes its port list, so that line numbers stay, and reads it from the
+plusarg ``+fol_mutant=<n>``. The runner in ``dv/common`` passes that
+plusarg when ``FOL_MUTANT`` is set. With 0 no row is selected, and every
+line does what the product's line does. The select wraps the smallest whole
+expression of the line that holds the change: an operand between brackets
+or commas, a right-hand side, the condition or a branch of a conditional
+operator, or a case label. A change inside a cast width or a part select
+takes the whole cast or select, because a width must stay constant. A
+dropped statement is put inside ``begin if (!select) ... end``, so that an
+``else`` below it keeps its ``if``.
+
+A row runs on a copy of its own, as every row did before, in three cases:
+
+- its change sits in an expression that goes on over the next line, where
+  no whole expression holds it (M43, M160, M206, M245, M253 and M261 in the
+  present table);
+- Verilator refuses its line behind the select when it lints both builds of
+  one copy that holds every row (no row at present);
+- its test reports a build error on the bank's copy.
+
+Before any row runs, each bank runs every test and case of its rows once
+with no row selected, which also builds the bank's testbenches. A bank that
+fails any of them hands all its rows to copies of their own, so a fault in
+the selects cannot pass as a kill. Each row then runs its test with its row
+selected, on the bank's builds. Every mutant simulation runs with
+``COCOTB_MAX_FAILURES=1``, so a row with no named case stops at its first
+failing cocotb case, which is all that a kill needs.
+
+The rows of the table change an operator, a constant, an index or a
+condition, so old and new text have the same type, and the select gives
+the row's new text when the row is selected and the old text otherwise. On
+the present table the shared copies gave every row the verdict that copies
+of their own gave in the last full CI run: 229 killed, 31 proved
+equivalent, 2 waived. ``mutants.py run --no-banks`` gives every row a copy
+of its own.
 
 .. code-block:: text
 
@@ -1093,7 +1147,8 @@ installs it. Without it the run gives the same verdicts, only more slowly.
    python3 dv/mutants/mutants.py run --only M40 M41
    python3 dv/mutants/mutants.py run --units fol_spill --jobs 3
 
-The whole table was run with ``mutants.py run --jobs 3``, the command of
+Before the rows shared copies, the whole table was run with
+``mutants.py run --jobs 3``, the command of
 ``make mutants`` with ``JOBS=3``, from an empty ``ccache`` folder on the
 8-core machine while other jobs held it at a load of 30 to 40. It closed the
 186 rows in 2,010 s (34 minutes). The rows took 5,940 s together, so 8
