@@ -196,10 +196,59 @@ changes.
 Run time
 --------
 
-CI must finish within 120 minutes on a machine that may have only two cores,
-so the run time that counts is the CPU time of each target. The figures
-below are user and system time, builds, simulations and solvers included,
-measured on the shared 8-core machine at a load of 11 to 34.
+CI must finish within 120 minutes on a machine that may have only two
+cores, and ``.ci/run`` is held to 60 minutes there. To measure it, run the
+entry point on a clean clone with an empty ``HOME`` on two cores:
+
+.. code-block:: text
+
+   git clone <repository> /tmp/clone && cd /tmp/clone
+   env -i PATH=$PATH HOME=$(mktemp -d) TERM=xterm taskset -c 0,1 bash .ci/run
+
+``make`` then runs with ``JOBS`` at the two cores that ``nproc`` reports.
+On the 8-core machine, with cores 0 and 1 kept free of other jobs and the
+other six at a load of about 20 to 27, ``.ci/run`` passed in 43 minutes
+49 seconds and took 4,050 s of CPU time. The run was made on the revision
+before the shared front-end slot input was merged. For at least 17 minutes
+of ``make test`` a process from outside the run shared one of the two
+cores, so ``make test`` took longer than it would have alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step of ``.ci/run`` on two cores
+     - Wall time
+     - Result
+   * - Python environment, ``make lint``, ``make elab``, ``make ram-report``
+       and ``make coverage``
+     - 38 s together
+     - passed
+   * - ``make formal``, 38 tasks on 2 jobs
+     - 211 s (421 s of task time)
+     - 38 passed
+   * - ``make test`` beside ``make synth-lean``
+     - 1,742 s (``make synth-lean`` 348 s)
+     - 248 passed, 9 strict expected failures, 182,230 cells
+   * - ``make mutants`` on 2 workers
+     - 638 s
+     - 229 killed, 31 proved equivalent, 2 waived
+   * - Whole ``.ci/run``
+     - 2,629 s
+     - passed
+
+``make test`` alone on the same two cores, from a clean clone with an empty
+``HOME`` and with the same tests, took 1,019 s and 1,992 s of CPU time. The
+two steps that made the estimate of 80 to 90 minutes for an earlier
+revision are gone: ``make mutants`` no longer builds a testbench for every
+row (Shared copies under Mutants), which cut it from an estimated
+34 minutes to 638 s, and ``make formal`` starts its longest tasks first
+(``LONGEST`` in ``dv/formal/run_formal.py``). The tests themselves were not
+shortened.
+
+The figures below were measured earlier, on the shared 8-core machine at a
+load of 11 to 34, as user and system time with builds, simulations and
+solvers included.
 
 Before the workers took one test at a time, pytest-xdist gave each worker a
 first batch of a quarter of its share in collection order, so one worker got
@@ -259,46 +308,6 @@ tests. Both sides passed 19 and had the strict expected failure of
 
 The sample holds more top-level cases than the suite, where the saving is
 largest, so the ratio of 2.06 is not applied to the whole suite.
-
-The CPU time of each CI target on an earlier revision gives the estimate
-below for ``.ci/run`` on a machine with two free cores (``JOBS=2``). Since
-that revision ``make formal`` gained the inner state-metric range, 38 tasks
-that took 824 s of task time in a clean-clone run at a load of about 15, and
-``make test`` gained the intake load and register-map tests, so the table
-counts ``make formal`` at 7 minutes and the whole run at 80 to 90 minutes. The
-parallel targets are assumed to keep both cores busy.
-``.ci/run`` was not run on two cores, so the total is an estimate only.
-CPU time measured under load can be higher than on an idle machine, and a
-slower CI machine takes longer.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 18 18
-
-   * - Step of ``.ci/run``
-     - CPU time
-     - Estimate on 2 cores
-   * - Python environment, measured, and Debian packages where missing
-     - 24 s
-     - about 2 min
-   * - ``make lint``, ``make elab`` and ``make ram-report``
-     - 46 s
-     - 1 min
-   * - ``make formal``, 38 tasks
-     - 824 s
-     - 7 min
-   * - ``make test`` beside ``make synth-lean``
-     - 3,692 s and 242 s
-     - 33 min
-   * - ``make mutants``
-     - 4,053 s
-     - 34 min
-   * - ``make coverage``
-     - 4 s
-     - under 1 min
-   * - Whole ``.ci/run``
-     - 8,885 s
-     - about 80 to 90 min
 
 Load test
 ---------
@@ -2578,7 +2587,12 @@ Replaying the measured task times in the runner's order on eight jobs gives
 because the metric tasks fit beside the bounded task of ``siso_ext``. On
 three jobs the same replay gives 1,638 s against 1,132 s. The run on the eight jobs of CI was not measured.
 There the tasks share the cores with each other and will take longer than in
-the replay.
+the replay. In ``.ci/run`` on two free cores (Run time) the 38 tasks took
+211 s on two jobs and 421 s of task time, ``siso_ext_bmc`` 62 s,
+``siso_ext_prove`` 33 s, ``jobs_once_jobq_bmc`` 30 s and
+``metric_range_inner_warm_pair1`` 29 s. The runner starts these four first
+(``LONGEST`` in ``dv/formal/run_formal.py``), then the other bounded runs,
+and the short induction steps last.
 
 An earlier run of ``make formal-full`` with a limit of 30 minutes a task
 failed, because ``wide_inner_warm_low`` and ``wide_inner_warm_top`` timed out

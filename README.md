@@ -97,7 +97,7 @@ make ci PYTHON=build/venv/bin/python
 | `make formal` | the SymbiYosys proofs of the three correctness properties by k-induction, with bounded runs from reset, and the inner half of the state-metric range at 7 bits as an induction split into one task per lemma. It fails on any task that does not pass, an undecided one or a timeout included, and leaves out the tasks tagged `long` (see `make formal-full`) |
 | `make test` | every cocotb unit and top-level test, the reduced load test and the model's own tests, through pytest on all cores (`JOBS` sets the number of workers) with the longest tests first, counting line, branch and user coverage and the toggles of the top-level ports |
 | `make synth-lean` | a Yosys synthesis of the lean build, run beside `make test`, that fails on latches, loops and undriven nets and prints the cell count |
-| `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
+| `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. The rows of one testbench share a copy of `rtl/` and its builds, each row behind a run-time select, after the copy has passed their tests with no row selected. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line and branch figures per unit for both builds, the top-level port bits that toggle and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
 On the last full run of `.ci/run` on a clean clone with an empty HOME (31
@@ -109,9 +109,17 @@ passed with 182,230 cells, `make mutants` closed all 262 rows of the table
 in 526 s on 8 workers (229 killed, 31 proved equivalent, 2 waived) and
 `make coverage` passed. Commits after that run change only the README and
 the synthesis and verification documents, with the figures of a `make synth`
-run on the same RTL. The CPU time of each target, measured on an earlier
-revision, and an estimate for a machine with two cores are in the
-verification document, section Run time.
+run on the same RTL.
+
+On two cores, `.ci/run` passed in 43 minutes 49 seconds (4,050 s of CPU
+time) on a clean clone with an empty HOME, restricted to cores 0 and 1 of
+the 8-core machine (`taskset -c 0,1`, so `JOBS=2`), with the revision
+before the shared front-end slot input was merged. `make formal` took 211 s,
+`make test` beside `make synth-lean` 1,742 s, `make mutants` 638 s, and the
+Python environment, lint, elab, the RAM report and coverage 38 s together.
+The results were the same as in the run above. For part of `make test` a process
+from outside the run shared one of the two cores. The steps are listed in
+the verification document, section Run time.
 
 These targets run outside CI:
 
@@ -194,7 +202,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in the default build, where the check is made. The lean build hits 37, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
-| Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 1,694 s on 3 workers of a busy machine | `make mutants` |
+| Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 638 s on 2 workers in the two-core `.ci/run` | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
 | Correctness properties and the inner state-metric range at 7 bits | proved | 38 of 38 tasks pass: seven proofs by k-induction (unbounded), the metric range as an induction split into 19 step tasks and a base task from reset (unbounded), nine bounded runs from reset that are checks and not proofs, and two cover tasks, with the bounds and reductions in Verification, Formal proofs. 1,638 s on 3 jobs of a busy machine | `make formal` |
 | State-metric range of the outer half at 7 bits and of the inner half at full width | proved | 71 of 71 tasks pass: two inductions split into one task per lemma, the outer half at 7 bits (50 step tasks and a base task from reset) and the inner half at full width (19 step tasks and a base task), unbounded. 5,785 s on 3 jobs of a busy machine | `make formal-full` |
@@ -424,7 +432,8 @@ acquisition known issue below.
   not reach it, and `dp_range_bmc` stops at depth 6, where a trace from
   reset has brought one outer step to the ACS stage (three are first
   counted there at step 10), so that task cannot fail on the outer range. The
-  time of `make formal` on the eight jobs of CI was not measured.
+  time of `make formal` on the eight jobs of CI was not measured. On two
+  cores it took 211 s.
 - Layout: fol_out, fol_ilv and fol_jobq are laid out and pass. fol_siso missed the
   port budget by 180.7 ps on `o_apri_rd_en` (and 170.7 ps on `o_llr_rd_en`)
   once its clock tree of about 350 ps was built. Both came from the loader's
@@ -487,9 +496,9 @@ acquisition known issue below.
   must wait that long before changing `RING_BASE` or `RING_SIZE` (Interface,
   Reset, quiesce and idle). fol_ingress has no part in `STATUS.IDLE`, and
   giving it one needs a new port and its wiring in fol_top.
-- On a machine with two free cores the whole `.ci/run` is estimated at 80
-  to 90 minutes, inside the 120 minutes that CI allows but far above the
-  half hour aimed at. The estimate adds half the CPU time of each target
-  (verification document, section Run time) and `make formal`, which took
-  824 s of task time in a clean-clone run at a load of about 15. It was not
-  run on two cores.
+- On two cores `.ci/run` took 44 minutes, inside the 60 minutes set for a
+  two-core machine and the 120 that CI allows, but above the half hour aimed
+  at. `make test` beside `make synth-lean` is two thirds of it (29 minutes),
+  and no test was shortened to save time. That run was made before the
+  shared front-end slot input was merged, and with a process from outside
+  the run on one of its two cores for part of `make test`.
