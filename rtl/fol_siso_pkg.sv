@@ -15,11 +15,15 @@ package fol_siso_pkg;
 
   // Trellis and window sizes
   localparam int INNER_STATES = 4;
+  localparam int INNER_STATE_W = $clog2(INNER_STATES);
+  localparam int OUTER_STATE_W = $clog2(OUTER_STATES);
   localparam int NUM_ACS = 8;
   localparam int NUM_LANES = 2;
   localparam int STEP_W = $clog2(WIN);
   localparam int WIN_IDX_W = 7;
   localparam int NUM_BANKS = 3;
+  localparam int BANK_IDX_W = $clog2(NUM_BANKS);
+  localparam int BUF_HALVES = 2;
   localparam int ROW_W = STEP_W + 1;
 
   // Window memory layout. Each RAM holds half the outer states, or two
@@ -51,19 +55,26 @@ package fol_siso_pkg;
     REC_BWD  = 2'd3
   } rec_e;
 
+  // Half-iteration states
+  typedef enum logic [1:0] {
+    HALF_IDLE = 2'd0,
+    HALF_RUN  = 2'd1,
+    HALF_DONE = 2'd2
+  } half_e;
+
   // One issued step of a lane
   typedef struct packed {
-    logic                 valid;
-    rec_e                 rec;
-    logic [WIN_IDX_W-1:0] win;
-    logic [STEP_W-1:0]    step;
-    logic                 first;
-    logic                 last;
-    logic                 beat;
-    logic                 buf_sel;
-    logic [1:0]           bank;
-    logic                 end_init;
-    logic                 chain;
+    logic                  valid;
+    rec_e                  rec;
+    logic [WIN_IDX_W-1:0]  win;
+    logic [STEP_W-1:0]     step;
+    logic                  first;
+    logic                  last;
+    logic                  beat;
+    logic                  buf_sel;
+    logic [BANK_IDX_W-1:0] bank;
+    logic                  end_init;
+    logic                  chain;
   } tag_t;
 
   // Job fields held for one half
@@ -82,7 +93,7 @@ package fol_siso_pkg;
 
   // Coded bit of a generator for input u and state (u(k-1), ..., u(k-4))
   function automatic logic parity_bit(input logic [GEN_W-1:0] gen, input logic in_bit,
-                                      input logic [3:0] state);
+                                      input logic [OUTER_STATE_W-1:0] state);
     return ^(gen &{in_bit, state});
   endfunction
 

@@ -56,13 +56,6 @@ module fol_spill_wr
   localparam int BEAT_W = 2;
   localparam int RING_PROD_W = CH_W + RING_SIZE_W;
 
-  typedef enum logic [1:0] {
-    ENG_IDLE = 2'd0,
-    ENG_DATA = 2'd1,
-    ENG_ADDR = 2'd2,
-    ENG_SEND = 2'd3
-  } eng_state_e;
-
   // Write queue
   wr_req_t    [  REQ_DEPTH-1:0] req_r;
   logic       [  REQ_DEPTH-1:0] req_live_r;
@@ -192,6 +185,7 @@ module fol_spill_wr
     end
   end
 
+  // Store the header
   always_ff @(posedge i_clk) begin
     if (i_hdr_valid) begin
       hdr_r[hdr_tail_r] <= i_hdr;
@@ -206,6 +200,7 @@ module fol_spill_wr
   assign send_done = (state_r == ENG_SEND) && (aw_done_r || aw_fire)
       && (w_done_r || (w_fire && w_last));
 
+  // Step the engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= ENG_IDLE;
@@ -294,6 +289,7 @@ module fol_spill_wr
   assign b_fire = i_b_valid && o_b_ready;
   assign o_b_ready = (trk_count_r == '0) || !trk_head.is_hdr || i_done_ready;
 
+  // Track the writes awaiting response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trk_live_r  <= '0;
@@ -313,6 +309,7 @@ module fol_spill_wr
     end
   end
 
+  // Mark the header writes of an aborted channel
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < TRK_DEPTH; i++) begin
       if (i_abort_valid && trk_r[i].is_hdr && trk_r[i].ch == i_abort_ch) begin
