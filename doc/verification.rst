@@ -596,8 +596,8 @@ unit or a shipped RTL file without points and an RTL file that belongs to no
 unit fail too. The units are those of the architecture. The shared modules
 count for the unit that uses them (``fol_fifo`` for fol_ingress,
 ``fol_cordic`` for fol_acq, ``fol_div`` for fol_mf), ``fol_pkg``,
-``fol_top`` and ``fol_axi_wr_arb`` form ``top`` and the RAM wrappers form
-``ram``.
+``fol_top`` and ``fol_axi_wr_arb`` form ``top`` with ``fol_slot_input``,
+which four front-end units share, and the RAM wrappers form ``ram``.
 
 The report lists every missed line and branch point in
 ``build/coverage/misses_<build>.txt``, and ``build/coverage/annotate_<build>/``

@@ -20,6 +20,7 @@ UNIT_OF = {
     "fol_pkg": "top",
     "fol_top": "top",
     "fol_axi_wr_arb": "top",
+    "fol_slot_input": "top",
     "fol_fifo": "ingress",
     "fol_cordic": "acq",
     "fol_div": "mf",
