@@ -238,7 +238,15 @@ cores, so ``make test`` took longer than it would have alone.
      - passed
 
 ``make test`` alone on the same two cores, from a clean clone with an empty
-``HOME`` and with the same tests, took 1,019 s and 1,992 s of CPU time. The
+``HOME`` and with the same tests, took 1,019 s and 1,992 s of CPU time.
+After the shared slot input was merged, the middle of ``make ci`` was run
+again on the same two cores, from a clean clone with an empty ``HOME`` and
+no outside process. ``make test`` beside ``make synth-lean`` took 1,165 s
+(2,312 s of CPU time) and ``make mutants`` 577 s (1,117 s), with the same
+results as above. With formal and the short steps of the full run, that
+gives about 33 minutes for the whole ``.ci/run``, an estimate from measured
+parts. ``make coverage`` failed in that run, because ``fol_slot_input``
+belonged to no unit, and it now counts under ``top`` (Coverage). The
 two steps that made the estimate of 80 to 90 minutes for an earlier
 revision are gone: ``make mutants`` no longer builds a testbench for every
 row (Shared copies under Mutants), which cut it from an estimated

@@ -117,9 +117,15 @@ the 8-core machine (`taskset -c 0,1`, so `JOBS=2`), with the revision
 before the shared front-end slot input was merged. `make formal` took 211 s,
 `make test` beside `make synth-lean` 1,742 s, `make mutants` 638 s, and the
 Python environment, lint, elab, the RAM report and coverage 38 s together.
-The results were the same as in the run above. For part of `make test` a process
-from outside the run shared one of the two cores. The steps are listed in
-the verification document, section Run time.
+The results were the same as in the run above. For part of `make test` a
+process from outside the run shared one of the two cores. After the slot
+input was merged, `make test` beside `make synth-lean` took 1,165 s and
+`make mutants` 577 s on the same two cores with no outside process, so the
+whole `.ci/run` of that revision comes to about 33 minutes, an estimate
+that adds these parts to the other steps of the full run. That revision
+failed `make coverage`, because `fol_slot_input` belonged to no unit, which
+the next commit fixed. The steps are listed in the verification document,
+section Run time.
 
 These targets run outside CI:
 
@@ -498,9 +504,9 @@ acquisition known issue below.
   test_model_gain_every_level_code` and `test_model_derotation_every_level_code`
   are strict expected failures for the same reason, since the model has no
   gain yet.
-- On two cores `.ci/run` took 44 minutes, inside the 60 minutes set for a
-  two-core machine and the 120 that CI allows, but above the half hour aimed
-  at. `make test` beside `make synth-lean` is two thirds of it (29 minutes),
-  and no test was shortened to save time. That run was made before the
-  shared front-end slot input was merged, and with a process from outside
-  the run on one of its two cores for part of `make test`.
+- On two cores `.ci/run` took 44 minutes with a process from outside the
+  run on one of the cores, and about 33 minutes is estimated from parts
+  measured without it. Both are inside the 60 minutes set for a two-core
+  machine and the 120 that CI allows, but above the half hour aimed at.
+  `make test` beside `make synth-lean` is more than half of it, and no test
+  was shortened to save time.
