@@ -239,14 +239,16 @@ cores, so ``make test`` took longer than it would have alone.
 
 ``make test`` alone on the same two cores, from a clean clone with an empty
 ``HOME`` and with the same tests, took 1,019 s and 1,992 s of CPU time.
-After the shared slot input was merged, the middle of ``make ci`` was run
-again on the same two cores, from a clean clone with an empty ``HOME`` and
-no outside process. ``make test`` beside ``make synth-lean`` took 1,165 s
-(2,312 s of CPU time) and ``make mutants`` 577 s (1,117 s), with the same
-results as above. With formal and the short steps of the full run, that
-gives about 33 minutes for the whole ``.ci/run``, an estimate from measured
-parts. ``make coverage`` failed in that run, because ``fol_slot_input``
-belonged to no unit, and it now counts under ``top`` (Coverage). The
+On the present revision the middle of ``make ci`` was run again on the
+same two cores, from a clean clone with an empty ``HOME`` and no outside
+process. ``make test`` beside ``make synth-lean`` took 1,375 s (2,731 s of
+CPU time, 254 passed and 15 strict expected failures) and ``make mutants``
+614 s (1,179 s, the same 262 rows closed). With formal and the short steps
+of the full run, that gives about 37 minutes for the whole ``.ci/run``, an
+estimate from measured parts. ``make coverage`` failed in that run on two
+top-level port bits (README, known issues). In an earlier such run it
+failed because ``fol_slot_input`` belonged to no unit, and it now counts
+under ``top`` (Coverage). The
 two steps that made the estimate of 80 to 90 minutes for an earlier
 revision are gone: ``make mutants`` no longer builds a testbench for every
 row (Shared copies under Mutants), which cut it from an estimated

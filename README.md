@@ -118,13 +118,13 @@ before the shared front-end slot input was merged. `make formal` took 211 s,
 `make test` beside `make synth-lean` 1,742 s, `make mutants` 638 s, and the
 Python environment, lint, elab, the RAM report and coverage 38 s together.
 The results were the same as in the run above. For part of `make test` a
-process from outside the run shared one of the two cores. After the slot
-input was merged, `make test` beside `make synth-lean` took 1,165 s and
-`make mutants` 577 s on the same two cores with no outside process, so the
-whole `.ci/run` of that revision comes to about 33 minutes, an estimate
-that adds these parts to the other steps of the full run. That revision
-failed `make coverage`, because `fol_slot_input` belonged to no unit, which
-the next commit fixed. The steps are listed in the verification document,
+process from outside the run shared one of the two cores. On the present
+revision, on the same two cores with no outside process, `make test` beside
+`make synth-lean` took 1,375 s (254 passed, 15 strict expected failures)
+and `make mutants` 614 s (all 262 rows closed as above), so the whole
+`.ci/run` comes to about 37 minutes, an estimate that adds these parts to
+the other steps of the full run. `make coverage` failed in that run (see
+the known issues). The steps are listed in the verification document,
 section Run time.
 
 These targets run outside CI:
@@ -505,8 +505,13 @@ acquisition known issue below.
   are strict expected failures for the same reason, since the model has no
   gain yet.
 - On two cores `.ci/run` took 44 minutes with a process from outside the
-  run on one of the cores, and about 33 minutes is estimated from parts
-  measured without it. Both are inside the 60 minutes set for a two-core
+  run on one of the cores, and about 37 minutes is estimated for the present
+  revision from parts measured without it. Both are inside the 60 minutes set for a two-core
   machine and the 120 that CI allows, but above the half hour aimed at.
   `make test` beside `make synth-lean` is more than half of it, and no test
   was shortened to save time.
+- `make coverage` fails on the present revision, because the top-level port
+  bits `m_axi_araddr[4]` and `m_axi_arlen[6]` no longer toggle both ways in
+  either build after the tests and RTL merged last, while `m_axi_araddr[1]`
+  now toggles and its two lines in `dv/coverage/known_misses.tsv` can go.
+  The cause was not looked into.
