@@ -23,7 +23,12 @@ against the RTL. The rows I belong to the reset schedule of the intake, which
 was changed after a fault found in the built design. The rows I2 to I7 come
 from the review of the first proposed fix, which used aged requests, and were
 answered by the schedule that was built. The rows I8 on come from a second
-review of the schedule as built. Each row
+review of the schedule as built. The rows P belong to the pilot-anchored
+carrier and timing loops. Their loop budget was reviewed before their RTL,
+in its first version with one bandwidth (architecture document, section
+Tracking loop budget), and the answers refer to the budget as revised. The rows G belong to the input range, the
+burst gain of fol_sync and the unbiased floor level of fol_acq, reviewed
+before their RTL was written. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -798,3 +803,88 @@ listed in the README's known issues.
      - low
      - Texts corrected, and the test model takes no copy from the idle record. No cover point was added. The existing cover files have none for fol_ingress, fol_spill's is bound in the spill unit tests and at the top level, none of which was shown to reach the case, and ``make coverage`` fails on an unhit point. Instead the restart load cases count such samples by distance and fail without one, and ``restart_group_after_enable`` also fails without one a single slot behind.
      - ``test_ingress`` and ``test_ingress_reset_load`` (``restart_group_after_enable``, ``restart_all_in_groups``), both builds
+   * - P1
+     - Pilot verification at half the expected sum drops 2.5 % of real K = 1,024 bursts and 1.0 % of K = 64 bursts once the pull-in from the handover frequency error is counted. The budget took 5.1e-4 and 7.7e-5 from ideal synchronization.
+     - high
+     - The threshold is now a quarter of the expected sum, the wide stage pulls in over groups 1 to 4, and the budget takes the miss rate from the wide stage's pull-in over a Gaussian handover error and from its phase noise: 2.9e-4 at K = 1,024 and 6.1e-5 at K = 64. The noise tracks kept rise to 14 % and 11 %. On the model the missed bursts did not rise at K = 1,024 (14 against 21 and 15 against 30 of 720), but real bursts are still dropped at K = 64 (5 against 4 of 400 in the default build) and at the frequency edge (2 drops in 48), more than the budget says, so the rule needs a later decision or the better handover frequency of P6. The detection budget has not been redone.
+     - ``make link-budget`` and ``make link-track-paired`` (architecture document, model results). Open until the RTL.
+   * - P2
+     - The false-correction rate leaves out the loop's own phase error. With it the reviewer's simulation gives 8.5e-5 per K = 1,024 burst, not 9.6e-6.
+     - medium
+     - The budget now convolves the residual phase error of each stage, held over the memory of the sum. In the wide stage that gave 2.7e-5 per group, so the correction now runs in the narrow stage only, from group 5, where it comes to 2.4e-5 per K = 1,024 burst (1.3e-4 if it also ran in the wide stage). On the model, with the correction from group 1, it fired in 39 of 467 detected K = 1,024 bursts and 3 slipped; from group 5 it fired 3 times in about 1,400 bursts, and 1 of 706 detected bursts slipped in the default build.
+     - ``make link-budget`` and ``make link-track-paired`` (``--correct-from 1`` for the earlier rule)
+   * - P3
+     - A real quarter-cycle carrier step is not corrected: the weighted pilot terms pull the loop back within about one group, and the sum reaches 3/16 cycle in only 7 % to 21 % of noisy runs, sometimes after the error has gone, which over-corrects.
+     - medium
+     - No change to the rule. Pulling a step back is what the pilot weight is for, and a single group cannot decide a quarter cycle on noise (5.1e-3 of groups at 3/16 cycle). The text no longer claims that a step is held until the correction. Over-corrections are what the false-correction figure of P2 counts. The cost of a step is measured on paired bursts: 2 synchronization failures in 48 K = 1,024 bursts with a step in the narrow stage, against 13 for the present loops. Step cases with an expected count become tests with the RTL.
+     - ``make link-track-paired TRACK_ARGS="--edge step --k 1024"``. Step tests open until the RTL.
+   * - P4
+     - Nothing detects a timing slip. A strobe one symbol off gives group angles of about 20° and passes the slip check and pilot verification, and the timing S-curve is back at 0 at one symbol.
+     - medium
+     - Not fixed. The model prototype has no per-group timing statistic. The first-order timing loop's half-symbol excursions are 4e-30 per burst in the budget, and the paired runs count strobes half a symbol or more off the channel truth among the slips. A statistic over the pilot correlation at lags −1, 0 and +1, its correction and false rate, and a pilot pattern that separates the lags are still to be designed.
+     - ``make link-track-paired`` (slips against the channel truth). Open until the RTL.
+   * - P5
+     - A correction during the pull-in leaves the frequency error, so the phase climbs again, and corrections fire on 5.1e-2 of K = 1,024 bursts, more often than the quarter-cycle figures say.
+     - medium
+     - The correction no longer runs in the pull-in: the wide stage pulls in (peak 0.177 cycle from three times the acquisition RMS, against 0.225 for one narrow bandwidth), and the correction starts in the narrow stage (P2). With the correction from group 1 the model counted 39 corrections in 467 detected K = 1,024 bursts of the default build and 13 in 469 of the lean build, mostly in the pull-in. Stepping the frequency integrator from the drift between group angles is not done.
+     - ``make link-track-paired`` (corrections, and ``--correct-from 1``)
+   * - P6
+     - By the budget's own verdict the slip bound of 1e-4 is missed at K = 1,024, and the fix (a data-aided frequency estimate over preamble and lead) is deferred.
+     - medium
+     - Agreed, and still missed. The revised verdict gives 3.1e-4 to 2.2e-3 of K = 1,024 bursts reaching a quarter cycle in the wide stage, and the false corrections of P2. The joint frequency estimate is the next step and is not budgeted here.
+     - ``make link-budget``. Open until the RTL stage's plan.
+   * - P7
+     - The interface specification still describes the old loops (shift registers, narrowing at 136 and 264, the rate integrator, ``trate``), and the status timing field has no source with a first-order timing loop.
+     - low
+     - Not changed, because the interface specifies the RTL as built, and the new loops exist only in the model copy of ``dv/link/track.py``. Step 1 of fol_sync, the record fields of the group sum, verification sum and stage, the slip counter and the timing field are specified with the RTL. Only the symbol-clock offset of ±100 ppm is specified now.
+     - Open until the RTL.
+   * - P8
+     - The first-passage time with a sine S-curve and a barrier of half a cycle is half of the standard formula, not equal to it. The gains rest on 3 and 24 bursts per offset.
+     - low
+     - Docstring and text corrected. The burst counts stay for run time, and the text says that the last digit can move with the seed. No confidence interval was computed.
+     - ``make link-budget``
+   * - P9
+     - At pilot weight 8 one pilot update has a phase margin of 23.5° at K = 1,024 and 11.4° at K = 64, and periods with P = 8 or 16 were not checked.
+     - low
+     - The pilot weight is now 2 in the wide stage and 4 in the narrow one. The budget checks the pole radius over a pilot period for P from 1 to 31 and D from 8 to 128 at a delay of 6 and 7 updates, and it stays at 0.9965 or less.
+     - ``make link-budget``
+   * - G1
+     - A faded burst in the default build: the preamble sits 10 dB under the mean of a 512 LSB burst at Es/N0 10 dB, so L = 159 and G = 3.05. When the fade rises 5 dB over the mean, the interpolant is 11,100, fol_fade's estimate saturates and the history clips by a factor of 12, which raises the carrier error slope so far that the phase gain per update reaches 0.75 against the stability limit of 0.255.
+     - high
+     - Not fixed. With the gain, ``make link-fade`` gives burst error rates of 0.172, 0.155 and 0.623 in the default build with the recommended setting and 0.195, 0.347 and 0.922 in the lean build at fd·T 0.001, 0.003 and 0.01, against 0.185, 0.152, 0.625 and 0.190, 0.340, 0.922 without it, so no loss shows on the fading target. A burst whose preamble sits in a deep fade was not simulated on its own. Re-deriving the gain at each pilot group from fol_fade's estimate, or a cap per profile, is the proposed fix, and the README lists the case as a known issue.
+     - ``make link-fade`` on the model with the gain
+   * - G2
+     - The stated spread of the level was the table's alone and wrong (436 to 491, not 480). The noise of L (about 7 % RMS at 0.8 dB), the share of noise in L (1.0 to 1.6 from 0.8 to 30 dB) and the carrier phase (about 7 %) widen it to a factor of about 2, the same as a power-of-two gain.
+     - medium
+     - The architecture's section Burst gain lists the four parts and the band of 436 to 491, and gives the worst phase gain per update with the clipping of the default build at high SNR, about 0.11 against 0.255. The table resolution adds 1.12 where a power of two would add up to 2.
+     - ``test_burst_gain_keeps_every_level_in_its_band`` in ``dv/tests/model`` (band of every level estimate), ``make link-level``
+   * - G3
+     - A noise crossing 7 to 52 samples ahead of a strong burst is committed, because the drop rule needs L > 2·F within the hold. At the budget's rate of about 8e-6 per sample, ``make link-acq-early`` expects 0.53 such commits per run on its 1,000 clean starts (P of at least one 41 %), so its target of none is met by chance on any one seed.
+     - medium
+     - Not fixed. A rule cannot tell a noise crossing before the burst from a burst, and the earlier floor hid these only at small absolute noise levels, where it also lost weak bursts. The architecture's section Early commits gives the rate, and the README lists it as a known issue. The check was run on two seeds and is not changed.
+     - ``make link-acq-early`` (seeds 1 and 2, no early commit in 4,000 bursts)
+   * - G4
+     - F = noise >> 4 and the integer L still leave F about 1 LSB under the mean of L, so the strong-signal floor at the commit is 0.163 at 32 LSB and 0.169 at 24 LSB against 0.146 at 512 LSB at Es/N0 0.8 dB.
+     - medium
+     - F is taken rounded, ``(noise + 8) >> 4``, in steps 5 to 7 (one adder in fol_acq). The fraction bits of L were not added to the floor product, because they widen the shared multiplier's operands. What remains comes from the integer L. In ``make link-level`` at Es/N0 0.8 dB the median floor at the commit is 0.193 at 32 LSB against 0.181 at 512 LSB (0.205 with F rounded down, 0.28 at 24 LSB before the change), and 2 of 128 bursts get no commit at every amplitude from 32 to 1,024 LSB in both builds.
+     - ``make link-level`` (strong-signal floor at the commit per amplitude), ``acq_quiet_candidate_dropped`` and the other cases of ``dv/tests/acq``
+   * - G5
+     - The area section said fol_sync changes only in its mode decode, while the gain adds a leading-one detector, a table, two 15 × 8 multipliers, a seven-way shift and wider derotation products, none of it counted against the front-end cap of 111,993 cells.
+     - medium
+     - The first RTL took 22,822 cells in fol_sync against 20,662 before. The gain multiplier now serves the cosine and the sine in two cycles and two derotation multipliers replace four, so fol_sync takes 20,687 cells with 929.2 ps of slack, and fol_acq grows from 33,358 to 33,981 cells. The architecture's section Area and the synthesis document give the figures. ``make synth`` was not run, so the front-end total of about 110,783 cells against the cap of 111,993 is an estimate from the unit runs.
+     - ``make synth-unit UNIT=fol_sync`` and ``UNIT=fol_acq`` before and after
+   * - G6
+     - At 1,024 LSB and Es/N0 0.8 dB about 16 % of the samples have a component at full scale, while the interface said noise peaks reach full scale only above the range. L reaches 1,024 and more there, so e runs down to −2, not −1.
+     - low
+     - The interface's section Input level states the clipped share and that the figures include it, and the architecture gives e from 4 to −2.
+     - ``make link-level`` (1,024 LSB at 0.8 dB in both builds)
+   * - G7
+     - The ideal-synchronization path takes L as the mean magnitude over the preamble, while fol_acq's running average reads a few per cent lower (about 297 against 318 at 512 LSB and 30 dB), so the two can fall into neighbouring table entries, 12 % apart.
+     - low
+     - Not changed. The reference is used near BER 1e-4, where the burst sits near the nominal level, and running the acquisition's recursion would need the noise ahead of the burst, which the ideal path does not have. The architecture states the difference. With the gain in the reference, the fixed-point receivers of ``make link-fixed`` reach BER 1e-4 within 0.03 dB of their earlier figures in both builds at K = 1,024 and 64.
+     - ``test_mf_batch.py`` in ``dv/tests/model`` (the batch and the one-burst reference paths agree bit for bit), ``make link-fixed``
+   * - G8
+     - The width of the derotation sum was not given. A full-scale sample on both components at T = 218 and e = 4 gives up to 8.08e7, which needs 28 bits signed.
+     - low
+     - The architecture states 12 × 16-bit products and a 29-bit sum. The unit test drives samples up to full scale at every gain step, including the largest gain.
+     - ``sync_gain_steps`` in ``dv/tests/sync``

@@ -122,15 +122,14 @@ table lists what was found and changed.
      - A header with the indices of ``CNT_DETECT`` and
        ``CNT_FALSE_ALARM`` swapped fails ``test_regmap.py``.
 
-The eight expected failures fail on the present design for the reasons
+The four expected failures fail on the present design for the reasons
 their marks give. In each the design matches the model bit for bit, and
-only the model's outcome misses the requirement: ``weak_behind_strong``
-decodes the weak burst of channel 54 with CRC_FAIL, the two
-``preamble_like_noise`` cases verify the noise behind one preamble (17 of
-18 detections refused on channel 23, or 16 of 17 on channel 121) and
-decode it with CRC_FAIL, ``false_candidate`` verifies the decoy on channel
-80 and loses the burst, and ``false_commit_ahead`` makes no job on channel
-82.
+only the model's outcome misses the requirement: ``preamble_like_noise_second``
+verifies the noise behind one preamble and decodes it with CRC_FAIL, and
+``false_commit_ahead`` makes no job on channel 82, in both builds.
+``weak_behind_strong``, ``preamble_like_noise`` and ``false_candidate``
+failed the same way before the burst gain of fol_sync and the floor rules
+of fol_acq and pass with them.
 
 The other tests take every expected value from the model, the stimulus or
 the specification. The faults below were run on one test each in the
@@ -239,8 +238,8 @@ cores, so ``make test`` took longer than it would have alone.
 
 ``make test`` alone on the same two cores, from a clean clone with an empty
 ``HOME`` and with the same tests, took 1,019 s and 1,992 s of CPU time.
-On the present revision the middle of ``make ci`` was run again on the
-same two cores, from a clean clone with an empty ``HOME`` and no outside
+On the revision before the per-burst gain was merged, the middle of
+``make ci`` was run again on the same two cores, from a clean clone with an empty ``HOME`` and no outside
 process. ``make test`` beside ``make synth-lean`` took 1,375 s (2,731 s of
 CPU time, 254 passed and 15 strict expected failures) and ``make mutants``
 614 s (1,179 s, the same 262 rows closed). With formal and the short steps
@@ -2064,8 +2063,12 @@ to 143 s each and 636 s together.
    * - M225
      - fol_sync ``d_r``
      - Equivalent, proved (``m225.sby``). The mutant loads the derotated
-       sample in every cycle instead of ``CYC_ROUND`` only, and outside
-       ``CYC_ROUND`` the register already holds the rounded products.
+       sample in every cycle instead of ``CYC_ROUND`` only. From
+       ``CYC_COEF`` to cycle 0 of the next slot, which covers every cycle
+       that reads the register, it already holds the rounded products. In
+       cycles 1 to 5 the products and the gain's octave change for the new
+       sample, so the mutant's token differs there, where no stage samples
+       it. The proof fails when the window starts two cycles earlier.
    * - M227
      - fol_sync ``a3_re_r``
      - Equivalent, proved (``m227.sby``). The Horner steps take the cubic

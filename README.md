@@ -35,6 +35,9 @@ one interrupt. The RTL is SystemVerilog for one 320 MHz clock on ASAP7.
   estimate, a 12-sample candidate hold, and verification of the lead symbols
   at full precision in fol_mf. Coarse timing and frequency come from
   parabolas, the phase by CORDIC.
+- A gain per burst in the derotator, from the level estimate taken at
+  detection in eighth-octave steps, so that every burst from 32 to 1,024 LSB
+  is received as at the nominal level.
 - NCO derotation, cubic Farrow interpolation, decision-directed carrier and
   timing loops with a Doppler-rate integrator, and a carrier loop that narrows
   as the burst goes on.
@@ -118,8 +121,9 @@ before the shared front-end slot input was merged. `make formal` took 211 s,
 `make test` beside `make synth-lean` 1,742 s, `make mutants` 638 s, and the
 Python environment, lint, elab, the RAM report and coverage 38 s together.
 The results were the same as in the run above. For part of `make test` a
-process from outside the run shared one of the two cores. On the present
-revision, on the same two cores with no outside process, `make test` beside
+process from outside the run shared one of the two cores. On the revision
+before the per-burst gain was merged, on the same two cores with no outside
+process, `make test` beside
 `make synth-lean` took 1,375 s (254 passed, 15 strict expected failures)
 and `make mutants` 614 s (all 262 rows closed as above), so the whole
 `.ci/run` comes to about 37 minutes, an estimate that adds these parts to
@@ -138,9 +142,11 @@ These targets run outside CI:
 | `make link-fixed` | fixed-point loss against a floating-point max-log-MAP receiver, ideal synchronization, K = 1,024 and 64 | 20 and 12 minutes on 3 workers |
 | `make link-sync` | synchronization loss and missed bursts with the whole front end in the loop | hours on a few workers |
 | `make link-sync-paired` | slips, decoding failures and missed bursts of the present loops against the loops of an earlier revision on the same bursts, K = 1,024 at the operating point (`SYNC_ARGS`) | about 9 minutes for 320 bursts a build on 3 workers of a busy machine |
-| `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers |
+| `make link-budget` | the carrier and timing loop budget of the architecture document (section Tracking loop budget), from the error detectors of the bit-exact matched filter | 2 minutes on one core |
+| `make link-track-paired` | slips against the channel truth, synchronization failures, missed bursts, slip corrections and pilot-verification drops of the pilot-anchored loops (on a copy of the model's front end, in floating and fixed point) against the present loops on the same bursts, K = 1,024 and 64, both builds, and at the range edges (`TRACK_ARGS`) | 13 minutes for 240 K = 1,024 bursts a build with two loop versions on 2 workers, and 3 minutes for 400 K = 64 bursts a build with three on 3 workers, of a busy machine |
+| `make link-fade` | burst error rate in Clarke fading per Doppler spread, in the default build with the reset and the recommended fade setting and in the lean build | 14 minutes on 2 workers, 23 minutes on 2 workers of a busy machine |
 | `make link-acq` | early commits on strong bursts (`link-acq-early`), missed bursts and slips paired with the earlier acquisition rules (`link-acq-paired`), and bursts behind another burst at the minimum guard with and without the floor and level rules of review rows F1 and F2 (`link-acq-behind`) | 7 minutes, 40 to 80 minutes for 2,000 bursts a build, and 8 minutes, on 3 workers |
-| `make link-level` | received, missed and failed K = 64 bursts per input amplitude from 24 to 1,024 LSB at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, with the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0. Only the nominal level of 512 LSB is judged, because the specification gives no range | 12 minutes on 2 workers of a busy machine |
+| `make link-level` | received, missed and failed K = 64 bursts per input amplitude over the input range (32 to 1,024 LSB in half-octave steps) at Es/N0 10 and 0.8 dB in both builds, on the same bursts and noise at every amplitude, each amplitude judged against 512 LSB by a paired test, with the gain, the strong-signal floor at the commit, the interpolant level after fol_sync and fol_fade and the share of matched-filter entries at 0 | 11 minutes on 3 workers and 28 minutes on 2 workers of a busy machine |
 | `make synth` | ORFS synthesis of both builds for ASAP7 with area and timing by unit | 20 minutes on two cores of an idle machine and 31 minutes on a busy one (`NUM_CORES=1`) |
 | `make synth-unit UNIT=<unit>` | ORFS synthesis of one unit as its own top | minutes |
 | `make pins` | input and output bits of every unit as its own top, from Yosys | under a minute |
@@ -153,7 +159,7 @@ options such as burst counts (`dv/link/common.py`). `make link-sync` runs the
 whole front-end model on every sample, about 1 s of one core for a K = 1,024
 burst, so its 2,000-burst count and its sweep take hours on a few workers.
 `ACQ_ARGS` passes options to the two `link-acq` scripts, and `LEVEL_ARGS` to
-`link-level` (for example `--set noise_shift=4`, `--gain 8` or `--range 24 1024`).
+`link-level` (for example `--set noise_shift=4`, `--gain 8` or `--amplitudes 24 512`).
 
 The tests are in `dv/tests/<unit>/` for each unit, `dv/tests/top/` for the
 whole block (`test_top.py` end to end through the decoder, `test_frontend.py`
@@ -166,8 +172,9 @@ range edges and Doppler rate, `test_ports.py` for every bit of the bus ports,
 and the queue, `test_reprofile.py` for a commit on the cycle a burst ends,
 `test_acquisition.py` for bursts at the operating point, alone and behind a
 strong burst, bursts at the range edges one minimum guard behind a received
-or a refused burst, preamble-like noise, decoy preambles and foreign leads),
-`dv/tests/load/` for the reduced load test, `dv/tests/ram/` for the RAM
+or a refused burst, preamble-like noise, decoy preambles and foreign leads,
+`test_level.py` for bursts at 32 and 1,024 LSB and a 32 LSB burst one minimum
+guard behind a 1,024 LSB burst), `dv/tests/load/` for the reduced load test, `dv/tests/ram/` for the RAM
 wrappers in their macro mapping and `dv/tests/model/` for the reference model
 itself. `test_top_macros`, `test_resets_macros` and `test_load_ci_macros` run
 the whole block with the RAM wrappers mapped to macro models, in the default
@@ -190,20 +197,20 @@ cover points in `dv/sva/*_cov.sv`.
 | SRAM, logical bits | at most 160,000 | 157,888 | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 4,446 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +831.6 ps worst (fol_mf) in both builds, no unit with negative slack, on the present RTL | `make synth` |
-| Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,135 (33,786, 20,689, 24,135 and 31,525) on the present RTL, each unit with positive setup slack at the slow corner (worst +831.6 ps, fol_mf). The `make synth-unit` runs of each unit as its own top gave 110,752 (33,499, 20,773, 24,234 and 32,246, worst +517.7 ps in fol_acq) on the RTL before the later level and floor changes of fol_acq and the rounding functions of the four units, against 111,760 on the earlier rules (`doc/synthesis.rst`) | `make synth`, `make synth-unit` |
+| Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,135 (33,786, 20,689, 24,135 and 31,525) on the present RTL, each unit with positive setup slack at the slow corner (worst +831.6 ps, fol_mf). The `make synth-unit` runs of each unit as its own top gave 110,752 (33,499, 20,773, 24,234 and 32,246, worst +517.7 ps in fol_acq) on the RTL before the later level and floor changes of fol_acq and the rounding functions of the four units, against 111,760 on the earlier rules (`doc/synthesis.rst`). `make synth` was not run after the burst gain and the floor rules. `make synth-unit` gives 20,687 cells for fol_sync (929.2 ps of slack) against 20,662 before it and 33,981 for fol_acq (529.8 ps) against 33,358, about 110,783 for the four units by estimate | `make synth`, `make synth-unit` |
 | Standard-cell area | reported | 263,446 cells and 32,920.7 µm² in the default build, 237,566 cells and 29,794.1 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 182,230 generic cells, passes | `make synth-lean` |
 | Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out: setup +56.4 ps (WC) and +439.7 ps (BC), hold +19.6 ps and +24.6 ps, 4.8 % of a 102.8 µm square die, 3,759 cells of 482.7 µm² and no macros, 0.520 mW (WC) and 0.826 mW (BC) at input activity 0.1, 0 DRC violations, 124.9 min, on its earlier port. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min. fol_siso missed setup by 180.7 ps on o_apri_rd_en after clock tree synthesis. Its changed RTL reached +145.5 ps after global routing, but detailed routing was stopped when the machine ran out of memory, so it has no finished layout. fol_spill passed global routing at −0.8 ps with 7,471 hold buffers on its token inputs and had not finished detailed routing. fol_regs met setup (+102.1 ps) and hold (+26.6 ps) after global routing, and its detailed routing was stopped for memory. A third fol_siso run reached +145.5 ps after global routing again and was stopped at 80 % of the third detailed-routing pass with 1,413 violations left. The front-end units are not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
-| Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB) | `make link-fixed` |
-| Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB) | `make link-fixed` |
+| Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB). With the burst gain in the reference path the fixed-point receivers reach 3.97 and 4.01 dB, and the run gave −0.87 and −0.83 dB against a float point of 4.84 dB. The float receiver is unchanged, but its bit error rate is not monotonic where whole bursts fail (1.4e-4 at 4.16 dB, 2.6e-4 at 4.35 dB and 2.8e-4 at 4.65 dB), so the sweep placed its point far from the earlier run | `make link-fixed` |
+| Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB). With the burst gain in the reference path −0.14 and −0.08 dB (7.27 and 7.32 dB against a float point of 7.41 dB), 14 minutes for both K on 3 workers of a busy machine | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | on the two-stage acquisition, not bracketed and far above the target in both builds, missed. The bit error rate levels off at 3.1e-3 at 5.30 dB in the default build and at 2.3e-3 at 5.20 and 5.45 dB in the lean build, 1.30 and 1.49 dB above ideal synchronization (4.00 and 3.96 dB), while 0.7 % and 0.5 % of the detected bursts slip and 1.2 % of the bursts are missed there. At ideal synchronization plus 0.5 dB it is 9.0e-3 and 5.0e-3 over 2,000 bursts. The sweep was stopped for time | `make link-sync` |
 | Same, K = 64, on the two-stage acquisition | at most 0.5 dB | not bracketed, missed. The bit error rate is still 3.0e-4 at 9.65 dB in the default build and 1.9e-4 at 9.85 dB in the lean build, 2.35 and 2.54 dB above ideal synchronization (7.30 and 7.31 dB). There 9.0e-4 and 4.4e-4 of the detected bursts slip and 0.3 % and 0.2 % of the bursts are missed. The sweep was stopped for time | `make link-sync LINK_ARGS="--k 64"` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 64, 2,016 bursts | at most 1 % | default build 0.64 % (13 at 7.80 dB), lean build 0.74 % (15 at 7.81 dB), met | `make link-sync LINK_ARGS="--k 64"` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, 2,000 bursts | at most 1 % | on the two-stage acquisition, default build 2.45 % (49 at 4.50 dB, ideal synchronization at 4.00 dB), lean build 4.05 % (81 at 4.46 dB, ideal at 3.96 dB), missed. The earlier rules missed 28.4 % and 35.3 % | `make link-sync` |
 | Missed bursts at ideal synchronization plus 0.5 dB, K = 1,024, present acquisition, paired with the earlier rules | at most 1 % | default build 3.00 % (48 of 1,600, earlier rules 25.75 %), lean build 1.75 % (14 of 800, earlier rules 35.38 %), missed | `make link-acq-paired` |
 | Slips of detected bursts at ideal synchronization plus 0.5 dB | at most 1e-4 | K = 1,024: 2.9e-2 in the default build (57 of 1,951) and 1.9e-2 in the lean build (36 of 1,919). K = 64: 2.1e-2 (43 of 2,003) and 1.8e-2 (37 of 2,001). Missed | `make link-sync` |
-| Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none | `make link-acq-early` |
-| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.188, 0.318 and 0.877. Measured on the two-stage acquisition | `make link-fade` |
+| Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none, with the burst gain and the floor rules, on seed 1 and on seed 2 (`ACQ_ARGS="--seed 2"`) | `make link-acq-early` |
+| Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.172, 0.155 and 0.623 against 0.195, 0.347 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.180, 0.310 and 0.890. Measured with the burst gain (0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922 before it) | `make link-fade` |
 | Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 376 of 412 bits in each build, 29 waived as tied off, the other 7 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in the default build, where the check is made. The lean build hits 37, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
@@ -214,7 +221,11 @@ cover points in `dv/sva/*_cov.sv`.
 | State-metric range of the outer half at 7 bits and of the inner half at full width | proved | 71 of 71 tasks pass: two inductions split into one task per lemma, the outer half at 7 bits (50 step tasks and a base task from reset) and the inner half at full width (19 step tasks and a base task), unbounded. 5,785 s on 3 jobs of a busy machine | `make formal-full` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
-The link figures come from the bit-exact model. Eb/N0 counts the energy of
+The link figures come from the bit-exact model. Those of `make link-sync`,
+`make link-sync-paired` and `make link-acq-paired` were measured before the
+burst gain of fol_sync and the floor rules of fol_acq (architecture
+document, sections Burst gain and Early commits) and were not run again
+with them. Eb/N0 counts the energy of
 the whole burst from the first preamble symbol per information bit. At
 K = 1,024 both builds come out ahead of the floating-point reference. The
 default build's max* table brings it toward log-MAP, and the floating-point
@@ -227,24 +238,37 @@ meet the same budget when joined (`doc/layout.rst`).
 
 ### Input level
 
-`make link-level` sends 64 K = 64 bursts a point with no carrier offset and
-counts those decoded without a bit error. The amplitude is that of the
-complex envelope in LSB of the 12-bit samples, so 512 LSB is −12 dBFS. Every
-amplitude sees the same bursts and noise.
+The interface specification states the input range, 32 to 1,024 LSB of
+complex-envelope amplitude (−36 to −6 dBFS), over which every link figure
+holds, with the nominal level of 512 LSB inside it. `make link-level` sends
+128 K = 64 bursts a point with no carrier offset and counts those decoded
+without a bit error. Every amplitude sees the same bursts and noise, so each
+amplitude is judged against 512 LSB on the same bursts with a one-sided
+exact McNemar test on the bursts received. A point misses when
+p < 0.05/40, the family-wise level of 0.05 split over the 40 comparisons.
+Where Eb/N0 is at least 0.5 dB above ideal synchronization (10 dB here),
+every amplitude must also meet the missed-burst and BER targets.
 
-| Build and Es/N0 | 24 | 32 | 48 | 70 | 100 | 150 | 250 | 512 | 1,024 LSB |
-|---|---|---|---|---|---|---|---|---|---|
-| Default, 10 dB | 0 | 0 | 0 | 0 | 0 | 64 | 64 | 64 | 64 |
-| Default, 0.8 dB | 0 | 0 | 0 | 0 | 1 | 29 | 51 | 55 | 48 |
-| Lean, 10 dB | 0 | 5 | 64 | 64 | 64 | 64 | 64 | 64 | 64 |
-| Lean, 0.8 dB | 1 | 12 | 35 | 49 | 51 | 51 | 57 | 53 | 54 |
+| Build and Es/N0 | 32 | 45 | 64 | 91 | 128 | 181 | 256 | 362 | 512 | 724 | 1,024 LSB |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| Default, 10 dB | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 |
+| Default, 0.8 dB | 104 | 104 | 101 | 100 | 103 | 104 | 104 | 105 | 105 | 106 | 100 |
+| Lean, 10 dB | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 | 128 |
+| Lean, 0.8 dB | 103 | 108 | 107 | 108 | 109 | 106 | 109 | 107 | 109 | 108 | 105 |
 
-At 0.8 dB a K = 64 burst lies at Eb/N0 6.6 dB, under the 7.3 dB at which
-ideal synchronization reaches BER 1e-4, so some bursts fail at every level.
-The specification gives no input range, so only 512 LSB is judged, against
-the missed-burst target of 1 %. It passes at 10 dB and misses at 0.8 dB
-(2 of 64 missed in the default build, 3 in the lean build), as in the
-acquisition known issue below.
+Every amplitude passes in both builds. The smallest p-value is 0.055
+(lean build, 0.8 dB, 32 LSB, 8 bursts received only at 512 LSB against 2
+received only at 32 LSB) against the limit of 1.25e-3. At 10 dB no burst is
+missed or fails at any amplitude. At 0.8 dB a K = 64 burst lies at Eb/N0
+6.6 dB, under the 7.3 dB at which ideal synchronization reaches BER 1e-4,
+so some bursts fail at every level and only the paired test is judged
+there. The median strong-signal floor at the commit at 0.8 dB is 0.193 at
+32 LSB against 0.181 at 512 LSB, where it was 0.28 at 24 LSB before the
+floor rules, and 2 of 128 bursts get no commit at every amplitude.
+The measurements were made on the bit-exact model with the burst gain of
+fol_sync and the floor and candidate rules of the architecture document
+(sections Early commits and Burst gain), in 28 minutes on 2 workers of a
+busy machine.
 
 ## Known issues
 
@@ -271,13 +295,27 @@ acquisition known issue below.
   lean build, still far above the target, and its review found a pilot
   weight next to the stability limit and an unstable timing integrator, so
   it was not taken either (architecture document, section Loops and
-  slips).
+  slips). The pilot-anchored loops of the tracking loop budget, which exist
+  only in a copy of the front-end model (`dv/link/track.py`), slipped on 1
+  of 706 and 3 of 705 paired K = 1,024 bursts (default and lean build),
+  against 12 of 699 and 7 of 690 for the present loops
+  (`make link-track-paired`). Those counts cannot show the target, and the
+  budget expects the pull-in from the acquisition's frequency error to miss
+  it. Their RTL is not written.
+- The pilot-anchored loops of the model copy have open weaknesses, each in
+  the design review's rows P1 to P7: in the lean build their
+  synchronization failures rose from 8 to 15 of 720 paired K = 1,024 bursts
+  (one burst held its strobe 0.46 symbol off throughout), pilot
+  verification still drops some real bursts at K = 64 and at the frequency
+  edge, nothing detects a timing slip, and the detection budget has not
+  been redone with pilot verification.
 - In the default build the complement of a lead pattern passes verification
   at LEAD_LEN = 24 with the reset threshold, because fol_fade's lead
   estimate takes its sign from the last lead symbols. The interface
   specification gives the lead distance that profiles must keep.
-- Behind a strong K = 1,024 burst that is not received, 6 of 80 bursts at
-  the minimum guard are still lost (`make link-acq-behind`). Most follow a
+- Behind a strong K = 1,024 burst that is not received, 7 of 80 bursts at
+  the minimum guard are still lost (`make link-acq-behind`, 6 before the
+  burst gain). Most follow a
   commit in the data of the first burst that passed verification, and the
   false job blinds the channel over the next burst. Commits in such data
   also occur at K = 64. The directed test
@@ -288,79 +326,50 @@ acquisition known issue below.
   studies and formulas, not from a make target. The `make link-acq-paired`
   figures above were measured before the floor and level rules of review
   rows F1 and F2, and were not run again with them.
-- Weak inputs are lost whatever their SNR, because the stages after fol_acq
-  work in absolute units (input level table above, `make link-level`).
-  fol_mf enters each interpolant into its matched-filter history as
-  `(x + 128) >> 8`, a step of 64 input LSB at unit NCO gain, so an
-  interpolant part under 128 (32 input LSB) enters as 0. In the default build fol_fade
-  first multiplies the interpolant by its gain estimate, which grows with
-  the input amplitude itself, so the matched filter sees the square of the
-  input level. At Es/N0 10 dB the premultiplied interpolant has a median of
-  19 at 48 LSB and 86 at 100 LSB against 2,230 at 512 LSB, and 99 to 100 %
-  of the matched-filter entries of the tracked burst are 0 up to 100 LSB.
-  Such bursts pass verification on the lead symbols, which fol_fade leaves
-  alone, and then spill LLRs of 0 (BER 0.5). In the lean build 91 % of the
-  entries are 0 at 24 LSB, and verification refuses 56 of 64 bursts.
-  Acquisition adds a smaller loss. The floor level rounds down by up to
-  2^(noise_shift − 4) LSB, so at small levels it sits further under the
-  level estimate, and at Es/N0 0.8 dB the strong-signal floor at the commit
-  rises from 0.19 at 512 LSB to 0.28 at 24 LSB, above the threshold of 0.19.
-  Bursts without a commit go from 1 of 64 at 512 LSB to 8 at 24 LSB. The
-  same bursts multiplied by 2, 4 or 8 ahead of the block (`--gain`), which
-  adds no resolution, are received from 24 LSB up as at the nominal level
-  (47 to 57 of 64 at 0.8 dB, all at 10 dB), so the 12-bit input is not the
-  limit. The interface specification states only the nominal level of 512
-  LSB (−12 dBFS), and neither it nor the requirements give an input range.
-  The proposed fix, not made, is a gain of 2^e per burst in the derotator of
-  fol_sync. e is the smallest value from 0 to 4 for which 2^e·L is at least
-  256, where L is the level estimate that fol_acq writes at detection and
-  that stays in the record through the burst. The derotator then rounds at
-  bit 15 − e and shifts its sum of products right by 16 − e instead of 16
-  before the 10-bit saturation, so fol_fade and fol_mf see every burst
-  within a factor of two of the nominal level. It needs no record bits, only
-  a leading-one detector on L and a five-way select ahead of the two
-  saturations, by estimate 150 to 300 cells in fol_sync (not synthesized).
-  The model, fol_sync, the ideal-synchronization path of `dv/link` and the
-  interface specification must change together. The fix was not run on the
-  model. The `--gain` runs above stand for it with one power of two per
-  amplitude, chosen by hand rather than from L, and they also scale away the
-  floor offset of acquisition. Two changes of the floor level were tried,
-  and neither is proposed. With `NOISE_SHIFT` at 4, a register value
-  (`LEVEL_ARGS="--esn0 0.8 --set noise_shift=4"`), bursts without a commit
-  stay at 1 of 64 at every amplitude. A rounding term of 2^(noise_shift − 1)
-  in the floor update, a constant tried with the same script on a copy of
-  the model, leaves 1 or 2 at every amplitude. On 256 K = 1,024 bursts at
-  the operating point with offsets in the acquisition range
-  (`LEVEL_ARGS="--k 1024 --operating-point --amplitudes 512 --max-freq 0.02
-  --bursts 256"`), both changes miss the same 3 and 4 bursts in the two
-  builds as the present model. With `NOISE_SHIFT` at 4 the floor level
-  follows the preamble of a weak burst, and the median strong-signal floor
-  at the commit there falls from 0.18 to 0.03, while the rounding term keeps
-  it at 0.17. Both changes commit early on 1 of the 2,000 strong bursts of
-  the `make link-acq-early` script (clean start, −0.02 cycle per symbol,
-  Es/N0 29.5 dB), which the present model passes on the same bursts, so the
-  acquisition part of the loss stays open.
-- Five top-level acquisition tests in `test_acquisition.py` are strict
-  expected failures, because the model gives the same outcome. Each must
-  fail with `ModelOutcomeMiss`, which it raises only when the design
-  matched the model in every check, so any other failure fails it
-  (verification document, section Top-level testbench). In
-  `weak_behind_strong` (default build only) the weak burst one minimum guard
-  behind a burst 19.2 dB stronger is detected and spilled exactly as in the
-  model, but the model decodes it with CRC_FAIL, so the completion that the
-  test requires to be OK is missing.
-  `preamble_like_noise` and `preamble_like_noise_second` (both builds) send
-  18 preambles that have no lead, and verification passes the noise behind
-  one of them, which makes a job that fails its CRC. Over seeds 40 to 63 of
-  this stimulus the model made 28 such jobs from 830 detections in the two
-  builds, within the 5 % of noise commits that verify in the detection
-  budget. In `false_candidate` (default build only) the same happens to a
-  copy of the preamble at half amplitude 140 samples ahead of a burst at
-  Es/N0 = 14 dB, and the burst behind it is lost. In `false_commit_ahead`
-  (both builds) such a copy 60 samples ahead is committed before the real
-  preamble peaks and refused only after that preamble has passed, so the
-  burst is lost. `refused_then_edge` failed the same way before the floor
-  rule of review row F1 and passes with it.
+- Acquisition no longer keeps a floor in noise at small input levels. The
+  floor level used to settle up to 16 LSB under the level estimate, which
+  at 512 LSB and Es/N0 of 20 dB or more, where the noise is only 10 to 20
+  LSB, lifted the strong-signal floor over every noise crossing. That cost
+  weak bursts their detections and is gone, so noise crossings of
+  `ACQ_THR` now commit at the rate of the detection budget at every level
+  (2 in 240,000 samples of noise at 16 LSB in a side check on the model,
+  which is not a make target, and none with the earlier rule). A
+  noise candidate whose hold meets the start of a strong burst is dropped,
+  but one captured more than about 7 samples ahead of the burst is
+  committed and blinds the channel as a false commit. `make link-acq-early`
+  counts such a commit as early and expects about 0.5 of them per run on
+  its 1,000 clean starts. It found none on seed 1 or on seed 2
+  (`ACQ_ARGS="--seed 2"`).
+- `make link-acq-behind` fails on one of its 15 cases. With the burst gain
+  a weak burst (Es/N0 0.8 dB, 150 LSB) with nothing ahead of it at −0.02
+  cycle per symbol is lost 6 times in 100 against 5 with the earlier rules.
+  The commits are the same, and the difference is in tracking: two bursts
+  that the model without the gain tracked slip with it, and one that
+  slipped is tracked. Over the three offsets the burst alone is lost 9
+  times against 13 without the gain, and bursts behind a received 20 or
+  30 dB burst 7 and 5 times against 19 and 12. Behind a burst that is not
+  received, 2 and 2 of 200 K = 64 bursts and 7 of 80 K = 1,024 bursts are
+  lost, against 1, 1 and 6 without the gain. The one of these three that
+  was examined loses its burst after a commit in the first burst's data
+  that now passes verification.
+- Two top-level acquisition tests in `test_acquisition.py` are strict
+  expected failures in both builds, because the model gives the same
+  outcome. Each must fail with `ModelOutcomeMiss`, which it raises only when
+  the design matched the model in every check, so any other failure fails
+  it (verification document, section Top-level testbench).
+  `preamble_like_noise_second` sends 18 preambles that have no lead, and
+  verification passes the noise behind one of them, which makes a job that
+  fails its CRC. Over seeds 40 to 63 of this stimulus the model made 28 such
+  jobs from 830 detections in the two builds, before the burst gain, within
+  the 5 % of noise commits that verify in the detection budget. In
+  `false_commit_ahead` a copy of the preamble at half amplitude 60 samples
+  ahead of a burst is committed before the real preamble peaks and refused
+  only after that preamble has passed, so the burst is lost.
+  `weak_behind_strong` and `false_candidate` in the default build and
+  `preamble_like_noise` in both builds were strict expected failures too and
+  pass with the burst gain and the floor rules of the architecture document
+  (sections Early commits and Burst gain). `refused_then_edge` failed the
+  same way before the floor rule of review row F1 and passes with it.
 - The unit tests of fol_acq check every token against the model with the
   two-stage rules. The tests of the removed rules (the lead check on the
   2-bit history and its loudness rule) went with them, and preamble-like
@@ -383,8 +392,8 @@ acquisition known issue below.
   for time before their span of 5 dB. The two loop schedules tried against
   the slips are described in the bullet on slips above.
 - In Clarke fading at fd·T 0.001 the default build is not clearly better
-  than the lean build. With its recommended setting it lost 74 of 400
-  bursts against 76, a difference of 0.005 where 0.055 counts as clear
+  than the lean build. With its recommended setting it lost 69 of 400
+  bursts against 78, a difference of 0.023 where 0.055 counts as clear
   (`make link-fade`). At fd·T 0.01 the recommended setting is clearly
   better, but it still loses 62.5 % of the bursts. fol_fade holds its
   estimate between pilot groups, which lie 36 symbols apart, while the fade
@@ -392,6 +401,18 @@ acquisition known issue below.
   the groups is a recorded deviation (architecture document, section
   Deviations). The recommended settings were found for the default profile
   (D = 32, P = 4) only.
+- The burst gain is fixed at detection from the level of the preamble. A
+  burst whose preamble sits in a deep fade gets a large gain, and when the
+  fade later rises the interpolants grow with it. With the preamble 10 dB
+  under the mean of a 512 LSB burst at Es/N0 10 dB and a later rise of
+  5 dB over the mean, fol_fade's estimate saturates and the history of the
+  default build clips by a factor of about 12, which by estimate raises the
+  phase gain per carrier update to about 0.75, over the stability limit of
+  0.255. `make link-fade` shows no loss from the gain (burst error rates
+  within 0.013 of those without it at every spread), but the case was not
+  simulated on its own. Re-deriving the gain at each pilot group from
+  fol_fade's estimate, or a cap per profile, is the proposed fix, not made
+  (design review row G1).
 - Coverage misses, listed in `dv/coverage/known_misses.tsv` with their
   reasons, are only port bits. Seven port bits in each build never toggle,
   because no transfer of the interface section drives them
@@ -496,22 +517,14 @@ acquisition known issue below.
   1,600 to 2,000 cycles, not run), completes normally instead of as ABORTED.
   The ingress load tests check the pick bounds, and no top-level test runs a
   group reset at full load with a burst ending at the request.
-- The top-level tests `test_level.py::low_level` and `low_behind_high` (both
-  builds) are strict expected failures, because the model itself decodes a
-  burst at 32 LSB (−36 dBFS) and Es/N0 12 dB with CRC_FAIL. The design
-  matches the model on every spilled LLR and header. `high_level` (1,024
-  LSB) passes. The model checks `test_model_gain.py::
-  test_model_gain_every_level_code` and `test_model_derotation_every_level_code`
-  are strict expected failures for the same reason, since the model has no
-  gain yet.
 - On two cores `.ci/run` took 44 minutes with a process from outside the
-  run on one of the cores, and about 37 minutes is estimated for the present
-  revision from parts measured without it. Both are inside the 60 minutes set for a two-core
-  machine and the 120 that CI allows, but above the half hour aimed at.
+  run on one of the cores, and about 37 minutes is estimated from parts
+  measured without it before the per-burst gain was merged. Both are inside
+  the 60 minutes set for a two-core machine and the 120 that CI allows, but above the half hour aimed at.
   `make test` beside `make synth-lean` is more than half of it, and no test
   was shortened to save time.
-- `make coverage` fails on the present revision, because the top-level port
-  bits `m_axi_araddr[4]` and `m_axi_arlen[6]` no longer toggle both ways in
+- `make coverage` failed on the revision before the per-burst gain was
+  merged, because the top-level port bits `m_axi_araddr[4]` and `m_axi_arlen[6]` no longer toggle both ways in
   either build after the tests and RTL merged last, while `m_axi_araddr[1]`
   now toggles and its two lines in `dv/coverage/known_misses.tsv` can go.
   The cause was not looked into.
