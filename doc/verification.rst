@@ -196,10 +196,69 @@ changes.
 Run time
 --------
 
-CI must finish within 120 minutes on a machine that may have only two cores,
-so the run time that counts is the CPU time of each target. The figures
-below are user and system time, builds, simulations and solvers included,
-measured on the shared 8-core machine at a load of 11 to 34.
+CI must finish within 120 minutes on a machine that may have only two
+cores, and ``.ci/run`` is held to 60 minutes there. To measure it, run the
+entry point on a clean clone with an empty ``HOME`` on two cores:
+
+.. code-block:: text
+
+   git clone <repository> /tmp/clone && cd /tmp/clone
+   env -i PATH=$PATH HOME=$(mktemp -d) TERM=xterm taskset -c 0,1 bash .ci/run
+
+``make`` then runs with ``JOBS`` at the two cores that ``nproc`` reports.
+On the 8-core machine, with cores 0 and 1 kept free of other jobs and the
+other six at a load of about 20 to 27, ``.ci/run`` passed in 43 minutes
+49 seconds and took 4,050 s of CPU time. The run was made on the revision
+before the shared front-end slot input was merged. For at least 17 minutes
+of ``make test`` a process from outside the run shared one of the two
+cores, so ``make test`` took longer than it would have alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step of ``.ci/run`` on two cores
+     - Wall time
+     - Result
+   * - Python environment, ``make lint``, ``make elab``, ``make ram-report``
+       and ``make coverage``
+     - 38 s together
+     - passed
+   * - ``make formal``, 38 tasks on 2 jobs
+     - 211 s (421 s of task time)
+     - 38 passed
+   * - ``make test`` beside ``make synth-lean``
+     - 1,742 s (``make synth-lean`` 348 s)
+     - 248 passed, 9 strict expected failures, 182,230 cells
+   * - ``make mutants`` on 2 workers
+     - 638 s
+     - 229 killed, 31 proved equivalent, 2 waived
+   * - Whole ``.ci/run``
+     - 2,629 s
+     - passed
+
+``make test`` alone on the same two cores, from a clean clone with an empty
+``HOME`` and with the same tests, took 1,019 s and 1,992 s of CPU time.
+On the revision before the per-burst gain was merged, the middle of
+``make ci`` was run again on the same two cores, from a clean clone with an empty ``HOME`` and no outside
+process. ``make test`` beside ``make synth-lean`` took 1,375 s (2,731 s of
+CPU time, 254 passed and 15 strict expected failures) and ``make mutants``
+614 s (1,179 s, the same 262 rows closed). With formal and the short steps
+of the full run, that gives about 37 minutes for the whole ``.ci/run``, an
+estimate from measured parts. ``make coverage`` failed in that run on two
+top-level port bits (README, known issues). In an earlier such run it
+failed because ``fol_slot_input`` belonged to no unit, and it now counts
+under ``top`` (Coverage). The
+two steps that made the estimate of 80 to 90 minutes for an earlier
+revision are gone: ``make mutants`` no longer builds a testbench for every
+row (Shared copies under Mutants), which cut it from an estimated
+34 minutes to 638 s, and ``make formal`` starts its longest tasks first
+(``LONGEST`` in ``dv/formal/run_formal.py``). The tests themselves were not
+shortened.
+
+The figures below were measured earlier, on the shared 8-core machine at a
+load of 11 to 34, as user and system time with builds, simulations and
+solvers included.
 
 Before the workers took one test at a time, pytest-xdist gave each worker a
 first batch of a quarter of its share in collection order, so one worker got
@@ -259,46 +318,6 @@ tests. Both sides passed 19 and had the strict expected failure of
 
 The sample holds more top-level cases than the suite, where the saving is
 largest, so the ratio of 2.06 is not applied to the whole suite.
-
-The CPU time of each CI target on an earlier revision gives the estimate
-below for ``.ci/run`` on a machine with two free cores (``JOBS=2``). Since
-that revision ``make formal`` gained the inner state-metric range, 38 tasks
-that took 824 s of task time in a clean-clone run at a load of about 15, and
-``make test`` gained the intake load and register-map tests, so the table
-counts ``make formal`` at 7 minutes and the whole run at 80 to 90 minutes. The
-parallel targets are assumed to keep both cores busy.
-``.ci/run`` was not run on two cores, so the total is an estimate only.
-CPU time measured under load can be higher than on an idle machine, and a
-slower CI machine takes longer.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 44 18 18
-
-   * - Step of ``.ci/run``
-     - CPU time
-     - Estimate on 2 cores
-   * - Python environment, measured, and Debian packages where missing
-     - 24 s
-     - about 2 min
-   * - ``make lint``, ``make elab`` and ``make ram-report``
-     - 46 s
-     - 1 min
-   * - ``make formal``, 38 tasks
-     - 824 s
-     - 7 min
-   * - ``make test`` beside ``make synth-lean``
-     - 3,692 s and 242 s
-     - 33 min
-   * - ``make mutants``
-     - 4,053 s
-     - 34 min
-   * - ``make coverage``
-     - 4 s
-     - under 1 min
-   * - Whole ``.ci/run``
-     - 8,885 s
-     - about 80 to 90 min
 
 Load test
 ---------
@@ -587,8 +606,8 @@ unit or a shipped RTL file without points and an RTL file that belongs to no
 unit fail too. The units are those of the architecture. The shared modules
 count for the unit that uses them (``fol_fifo`` for fol_ingress,
 ``fol_cordic`` for fol_acq, ``fol_div`` for fol_mf), ``fol_pkg``,
-``fol_top`` and ``fol_axi_wr_arb`` form ``top`` and the RAM wrappers form
-``ram``.
+``fol_top`` and ``fol_axi_wr_arb`` form ``top`` with ``fol_slot_input``,
+which four front-end units share, and the RAM wrappers form ``ram``.
 
 The report lists every missed line and branch point in
 ``build/coverage/misses_<build>.txt``, and ``build/coverage/annotate_<build>/``
@@ -1055,8 +1074,8 @@ row is closed in one of three ways, and its ``known`` column says which.
      - What ``make mutants`` does
    * - Killed
      - empty, or ``killed by ...`` for a test added for the row
-     - applies the mutant to a copy of ``rtl/`` and runs the row's own test
-       on it
+     - runs the row's own test on a copy of ``rtl/`` that holds the mutant
+       (see Shared copies below)
    * - Proved equivalent
      - ``equivalent: proved by ...``
      - runs the row's proof (see Equivalence proofs below)
@@ -1080,11 +1099,65 @@ two waived rows.
 At the end the run prints, per unit and in total, how many rows are killed,
 proved equivalent, waived and not closed, and then every row that is not
 closed with its verdict. The verdicts also go to
-``build/mutants/results.tsv`` and the log of each mutant to
-``build/mutants/<id>/test.log``. Where ``ccache`` is installed, the mutants
-share compiled objects through ``build/mutants/ccache``: the Verilator
-runtime and every generated file that a mutant leaves unchanged. ``.ci/run``
-installs it. Without it the run gives the same verdicts, only more slowly.
+``build/mutants/results.tsv``. The log of a row on a shared copy goes to
+``build/mutants/bank_<bank>/<id>.log``, and that of a row on a copy of its
+own to ``build/mutants/<id>/test.log``. Where ``ccache`` is installed, the
+copies share compiled objects through ``build/mutants/ccache``: the
+Verilator runtime and every generated file that a mutant leaves unchanged.
+``.ci/run`` installs it. Without it the run gives the same verdicts, only
+more slowly.
+
+Shared copies
+~~~~~~~~~~~~~
+
+A testbench build takes far longer than a row's test (9 to 35 s for a
+unit testbench against 1 to 6 s for the test of a killed row, on two busy
+cores), so the rows closed by a test share their
+copies of ``rtl/``. The rows of a unit whose test runs on a unit testbench
+form one bank, and the rows killed by a top-level test form the ``top``
+bank. Each bank has one copy, in which the line of every row holds both
+texts behind a select of its own, for example M13:
+
+.. code-block:: systemverilog
+
+   if (((fol_mutant_id == 13) ? (cyc_r != '0) : (cyc_r == '0))) begin
+
+Every module with a row in the copy declares ``fol_mutant_id`` on the line
+that closes its port list, so that line numbers stay, and reads it from the
+plusarg ``+fol_mutant=<n>``. The runner in ``dv/common`` passes that
+plusarg when ``FOL_MUTANT`` is set. With 0 no row is selected, and every
+line does what the product's line does. The select wraps the smallest whole
+expression of the line that holds the change: an operand between brackets
+or commas, a right-hand side, the condition or a branch of a conditional
+operator, or a case label. A change inside a cast width or a part select
+takes the whole cast or select, because a width must stay constant. A
+dropped statement is put inside ``begin if (!select) ... end``, so that an
+``else`` below it keeps its ``if``.
+
+A row runs on a copy of its own, as every row did before, in three cases:
+
+- its change sits in an expression that goes on over the next line, where
+  no whole expression holds it (M43, M160, M206, M245, M253 and M261 in the
+  present table);
+- Verilator refuses its line behind the select when it lints both builds of
+  one copy that holds every row (no row at present);
+- its test reports a build error on the bank's copy.
+
+Before any row runs, each bank runs every test and case of its rows once
+with no row selected, which also builds the bank's testbenches. A bank that
+fails any of them hands all its rows to copies of their own, so a fault in
+the selects cannot pass as a kill. Each row then runs its test with its row
+selected, on the bank's builds. Every mutant simulation runs with
+``COCOTB_MAX_FAILURES=1``, so a row with no named case stops at its first
+failing cocotb case, which is all that a kill needs.
+
+The rows of the table change an operator, a constant, an index or a
+condition, so old and new text have the same type, and the select gives
+the row's new text when the row is selected and the old text otherwise. On
+the present table the shared copies gave every row the verdict that copies
+of their own gave in the last full CI run: 229 killed, 31 proved
+equivalent, 2 waived. ``mutants.py run --no-banks`` gives every row a copy
+of its own.
 
 .. code-block:: text
 
@@ -1093,7 +1166,8 @@ installs it. Without it the run gives the same verdicts, only more slowly.
    python3 dv/mutants/mutants.py run --only M40 M41
    python3 dv/mutants/mutants.py run --units fol_spill --jobs 3
 
-The whole table was run with ``mutants.py run --jobs 3``, the command of
+Before the rows shared copies, the whole table was run with
+``mutants.py run --jobs 3``, the command of
 ``make mutants`` with ``JOBS=3``, from an empty ``ccache`` folder on the
 8-core machine while other jobs held it at a load of 30 to 40. It closed the
 186 rows in 2,010 s (34 minutes). The rows took 5,940 s together, so 8
@@ -2527,7 +2601,12 @@ Replaying the measured task times in the runner's order on eight jobs gives
 because the metric tasks fit beside the bounded task of ``siso_ext``. On
 three jobs the same replay gives 1,638 s against 1,132 s. The run on the eight jobs of CI was not measured.
 There the tasks share the cores with each other and will take longer than in
-the replay.
+the replay. In ``.ci/run`` on two free cores (Run time) the 38 tasks took
+211 s on two jobs and 421 s of task time, ``siso_ext_bmc`` 62 s,
+``siso_ext_prove`` 33 s, ``jobs_once_jobq_bmc`` 30 s and
+``metric_range_inner_warm_pair1`` 29 s. The runner starts these four first
+(``LONGEST`` in ``dv/formal/run_formal.py``), then the other bounded runs,
+and the short induction steps last.
 
 An earlier run of ``make formal-full`` with a limit of 30 minutes a task
 failed, because ``wide_inner_warm_low`` and ``wide_inner_warm_top`` timed out
