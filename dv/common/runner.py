@@ -200,6 +200,10 @@ def run(
     if toplevel == TOGGLE_HARNESS:
         build_args.append(str(RESET_SNAPSHOT))
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+
+    # A copy that holds several mutants behind a select runs the one named
+    if os.environ.get("FOL_MUTANT"):
+        plusargs.append(f"+fol_mutant={int(os.environ['FOL_MUTANT'])}")
     if counted:
         build_args += COVERAGE_ARGS
         plusargs += coverage_plusargs(toplevel, sources, parameters or {}, build_name, test_module, testcase)
