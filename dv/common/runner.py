@@ -168,7 +168,8 @@ def coverage_plusargs(toplevel, sources, parameters, build_name, test_module, te
 
 def reset_snapshot(plusargs):
     """Path of the harness's coverage snapshot of its first reset, from the coverage plusarg."""
-    path = Path(plusargs[-1].removeprefix("+verilator+coverage+file+"))
+    prefix = "+verilator+coverage+file+"
+    path = Path(next(arg for arg in plusargs if arg.startswith(prefix)).removeprefix(prefix))
     return path.parent / "reset" / path.name
 
 

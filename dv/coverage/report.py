@@ -23,7 +23,6 @@ UNIT_OF = {
     "fol_slot_input": "top",
     "fol_fifo": "ingress",
     "fol_cordic": "acq",
-    "fol_slot_input": "acq",
     "fol_div": "mf",
     "fol_ram_sp": "ram",
     "fol_ram_1r1w": "ram",

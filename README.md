@@ -541,9 +541,3 @@ busy machine.
   the 60 minutes set for a two-core machine and the 120 that CI allows, but above the half hour aimed at.
   `make test` beside `make synth-lean` is more than half of it, and no test
   was shortened to save time.
-- `make coverage` fails on the present revision (`make test` on two cores
-  passed 268 with 5 strict expected failures in 1,282 s), as it did before
-  the per-burst gain was merged, because the top-level port bits `m_axi_araddr[4]` and `m_axi_arlen[6]` no longer toggle both ways in
-  either build after the tests and RTL merged last, while `m_axi_araddr[1]`
-  now toggles and its two lines in `dv/coverage/known_misses.tsv` can go.
-  The cause was not looked into.
