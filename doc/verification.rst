@@ -524,6 +524,18 @@ harness alone. The unit testbenches are built without toggle coverage. No
 target reads the toggle points of the block's own signals, about 38,000 bits
 in the default build, and counting them slowed every top-level simulation.
 
+Verilator counts the step from a signal's random initial value and the step
+back at reset as toggles. A port bit that the random state sets and reset
+clears would therefore count as toggled both ways in every test of the same
+seed, although no transfer drives it. The random value of a register also
+depends on its place in the hierarchy, so moving a register into another
+module changed which bits counted. The harness therefore calls a DPI-C
+function (``dv/tb/fol_tb_reset.cpp``) on the second clock edge of its first
+reset. It writes the counts so far to ``reset/`` beside the simulation's own
+coverage file and restarts them. ``make coverage`` takes lines, branches and
+cover points from both files, and port toggles only from the counts after
+the first reset. A harness simulation that leaves no such file fails.
+
 The table gives the CPU time of single tests, run at the same time on the
 present revision and on the revision before it, which counted toggles on
 every signal and sampled a waiting bus request in every cycle. Each side had
@@ -907,18 +919,25 @@ whole suite and was not run with them. In those files every bit of
 and ``c_ring_full`` and ``c_reprofile_at_burst_end`` are hit in the default
 build (the latter once, by the commit whose flip falls on the release).
 ``c_reset_job_pending``, which the spill unit tests hit before, is now hit at
-the top level as well. Seven bits in each build do not toggle, because
-no transfer that the interface section allows drives them. They stay in
-``dv/coverage/known_misses.tsv`` with that reason:
+the top level as well.
 
-* ``m_axi_araddr[0]``, ``[1]`` and ``[3]``, because every fetch burst starts
-  on a 32-byte ring unit;
-* ``m_axi_arlen[7]``, ``m_axi_awlen[5]`` and ``m_axi_awlen[7]``, because no
-  burst is longer than 16 beats;
-* ``m_axi_wstrb[0]``, because every write beat enables byte lane 0.
+Since the port toggles are counted only after the first reset, fourteen bits
+in each build do not toggle, because no transfer that the interface section
+allows drives them. They stay in ``dv/coverage/known_misses.tsv`` with that
+reason:
 
-The other bits of these ports below those limits (``m_axi_araddr[2]`` and
-``[4]``, for example) toggle only through their random value before reset.
+* ``m_axi_araddr[0]`` to ``[4]``, because every fetch burst starts on a
+  32-byte ring unit;
+* ``m_axi_arlen[4]`` to ``[7]``, ``m_axi_awlen[5]`` and ``m_axi_awlen[7]``,
+  because no burst is longer than 16 beats;
+* ``m_axi_awaddr[0]``, because the ring units and the result bases are
+  aligned to at least 8 bytes;
+* ``m_axi_wstrb[0]``, because every write beat enables byte lane 0;
+* ``m_axi_bid[1]``, because the write IDs are 0 and 1.
+
+The toggle check does not look at the valid signals. ``m_axi_awaddr[1]`` and
+``[2]`` and ``m_axi_awlen[4]`` and ``[6]`` count as toggled after the first
+reset, although no write burst sets them.
 
 Mutants
 -------
