@@ -46,6 +46,9 @@ endif
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# Hold repair margin in ps, for the loss after routing (pnr_constraint.sdc)
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

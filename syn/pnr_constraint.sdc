@@ -12,12 +12,17 @@ set unit_share 0.30
 set port_max [expr {$clock_period * (1.0 - $unit_share)}]
 
 # Minimum delays stand for a neighbouring unit on the same clock tree. Its
-# launching register sees the same insertion delay as the capturing register
-# here, about 170 ps at the fast corner (half of the 350 ps at the slow corner),
-# and a DFFHQNx1 at the fast corner switches about 35 ps after its clock.
-# Hold is tightest at the fast corner, so every input changes no earlier than
-# 205 ps after the edge, and every output must hold until then.
-set neighbour_insertion 170
+# launching register may sit on the earliest leaf of that tree, about 120 ps
+# at the fast corner in the laid-out units, and a DFFHQNx1 at the fast corner
+# switches about 35 ps after its clock. Hold is tightest at the fast corner,
+# so every input changes no earlier than 155 ps after the edge, and every
+# output must hold until then.
+#
+# Hold repair aims 20 ps above zero (HOLD_SLACK_MARGIN in pnr_config.mk),
+# because the flow repairs hold only up to global routing, and a register
+# driving an output loses 10 to 17 ps of hold slack once the routed design is
+# extracted.
+set neighbour_insertion 120
 set neighbour_clk_to_q 35
 set port_min [expr {$neighbour_insertion + $neighbour_clk_to_q}]
 
