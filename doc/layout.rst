@@ -74,6 +74,10 @@ differences:
        are 2.7 µm apart. At the platform pitch of 5.4 µm a
        ``fakeram_64x20`` (5.32 µm wide) in ``fol_jobq`` fell between two
        straps and had no VDD, which the final report rejects.
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+     - hold is repaired to 20 ps above zero, for the slack lost after
+       detailed routing (section Port budget)
    * - ``MACRO_PLACEMENT_TCL``
      - ``syn/pnr_macros_<unit>.tcl``, where present
      - fixed macro places for a unit where the macro placer turns pin edges
@@ -106,13 +110,13 @@ that margin.
      - 2,187.5 ps (70 %)
    * - Input delay, minimum
      - every input but ``i_clk``
-     - 205 ps
+     - 155 ps
    * - Output delay, maximum
      - every output
      - 2,187.5 ps (70 %)
    * - Output delay, minimum
      - every output
-     - −205 ps
+     - −155 ps
    * - Maximum delay, input to output
      - every input to every output
      - 5,156.25 ps
@@ -125,20 +129,26 @@ that margin.
 
 The minimum delays stand for the neighbouring unit. When two units are
 joined, the register that launches an input sits on the same clock tree as
-the register that captures it, with about the same insertion delay, so an
-input cannot change before that insertion delay plus the clock-to-output time
-of the launching register. Hold is tightest at the fast corner (BC), where
-the tree of a unit is about 170 ps, half of its 350 ps at the slow corner,
-and a ``DFFHQNx1`` switches about 35 ps after its clock. Every input is
-therefore checked against a change 205 ps after the clock edge, and every
-output must hold its value for 205 ps, which is what the next unit's inputs
-assume.
+the register that captures it, so an input cannot change before the
+insertion delay of the launching register plus its clock-to-output time.
+Hold is tightest at the fast corner (BC). There the leaves of a unit's tree
+start at about 120 ps (118 to 166 ps in ``fol_spill``), and a ``DFFHQNx1``
+switches about 35 ps after its clock. Every input is therefore checked
+against a change 155 ps after the clock edge, and every output must hold its
+value for 155 ps, which is what the next unit's inputs assume. The figure is
+taken from the earliest leaf, because a register on an early leaf drives its
+output soonest after the edge.
+
+The flow repairs hold after clock tree synthesis and after global routing,
+but not after detailed routing. A register that drives an output through the
+output buffer alone loses 10 to 17 ps of hold slack at BC between the
+estimate after global routing and the extracted routed design, so
+``HOLD_SLACK_MARGIN`` makes the repair aim 20 ps above zero.
 
 An SDC gives one minimum delay for both corners. At the slow corner (WC) the
-capturing tree is longer and the launching register slower, so there the
-205 ps is pessimistic by about 200 ps, and a register fed from an input
-through less than about 100 ps of logic gets a hold buffer or two at WC. These
-are the hold buffers of the results table.
+trees are longer and the registers slower, so there the 155 ps is
+pessimistic, and a register fed from an input through little logic gets a
+hold buffer or two at WC.
 
 The port delays are counted from the clock edge at ``i_clk``, and the routed
 design is timed with its propagated clock tree. A unit's own tree, about 250
@@ -222,23 +232,24 @@ an input may spend about 890 ps before the macro setup time.
 Results
 -------
 
-``fol_ilv`` and ``fol_jobq`` are laid out and pass ``make pnr`` and
-``make pnr-gate`` with the earlier minimum port delays of ±62.5 ps.
-``fol_spill`` is laid out with the budget above and misses hold at BC on
-203 outputs. ``fol_out`` on its present port misses hold at its outputs with
-the budget above, so the table keeps its result on the earlier port and the
-earlier budget (section Units without a finished layout). ``fol_jobq`` used the sources of ``fol_jobq`` and its RAM
-wrappers as they are now, with the package ``fol_pkg`` from before the
-two-stage acquisition, whose context record ``fol_jobq`` does not use.
+``fol_out`` is laid out with the budget above (minimum port delays of
+±155 ps and a hold margin of 20 ps) and passes ``make pnr`` and
+``make pnr-gate``. ``fol_ilv`` and ``fol_jobq`` pass both targets with the
+earlier minimum port delays of ±62.5 ps. ``fol_spill`` was measured with
+minimum port delays of ±205 ps and no hold margin, and misses hold at BC on
+203 outputs (section Units without a finished layout). ``fol_jobq`` used the
+sources of ``fol_jobq`` and its RAM wrappers as they are now, with the
+package ``fol_pkg`` from before the two-stage acquisition, whose context
+record ``fol_jobq`` does not use.
 
-The figures below were measured by the check of ``make pnr``. The run times
-of ``fol_out``, ``fol_ilv`` and ``fol_jobq`` were taken with two threads
-(``PNR_CORES=2``) on a machine shared with other jobs at a load of 12 to 30
-on 8 cores, so they are several times what an idle machine needs.
-``fol_spill`` ran with three threads beside one or two other layouts.
-The runs on the present budget (``fol_spill``, ``fol_siso``, ``fol_out`` and
-``fol_ingress``) used the RTL from before the burst gain, the shared slot
-input and the job queue split, which have since changed all four units.
+The figures below were measured by the check of ``make pnr``. ``fol_out``
+ran with three threads (``PNR_CORES=3``) on six of the eight cores of a
+machine at a load of about 5. The run times of ``fol_ilv`` and ``fol_jobq`` were
+taken with two threads on a machine shared with other jobs at a load of 12
+to 30 on 8 cores, so they are several times what an idle machine needs.
+``fol_spill`` ran with three threads beside one or two other layouts. The
+``fol_spill`` run used the RTL from before the burst gain, the shared slot
+input and the job queue split, which have since changed the unit.
 
 .. list-table::
    :header-rows: 1
@@ -250,32 +261,32 @@ input and the job queue split, which have since changed all four units.
      - fol_jobq
      - fol_spill
    * - Setup slack, WC
-     - 56.4 ps, ``o_comp_head[1]`` register to ``o_res_ready``
+     - 81.1 ps, ``o_comp_head[3]`` register to ``o_res_ready``
      - 3.4 ps, ``i_job[14]`` to ``g_r[1]``
      - 6.3 ps, bank RAM row register to ``o_llr_rd_data[1]``
      - 39.4 ps, ``u_ring.job_r[41]`` to ``o_evt_job_created``
    * - Setup slack, BC
-     - 439.7 ps, ``i_cfg[2128]`` to ``o_res_ready``
+     - 493.2 ps, ``i_cfg[3]`` to ``o_res_ready``
      - 362.3 ps, ``u_ext_ram`` macro read data to ``o_apri_rd_data[4]``
      - 350.0 ps, bank macro read data to ``o_llr_rd_data[3]``
      - 458.2 ps, ``u_wr.hdr_head_r`` to ``o_w[63]``
    * - Hold slack, WC
-     - 19.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
+     - 48.3 ps, ``i_b_valid`` to ``state_r[3]``
      - 56.5 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
      - 35.8 ps, ``i_cfg[4]`` to ``u_fetch.ring_beats_r[13]``
      - 50.6 ps, ``i_tok[518]`` to ``o_tok[518]``
    * - Hold slack, BC
-     - 24.6 ps, ``i_cfg[2159]`` to ``comp_addr_r[19]``
+     - 6.5 ps, ``state_r[3]`` to ``o_evt_job_done``
      - 3.6 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
      - 25.3 ps, ``i_cfg[4]`` to ``u_fetch.ring_beats_r[13]``
      - −17.2 ps, ``o_tok[247]`` register to ``o_tok[247]``, fail
    * - Die size, core utilization
-     - 102.80 × 102.80 µm, 4.8 %
+     - 33.88 × 33.88 µm, 46.4 %
      - 111.08 × 111.08 µm, 41.3 %
      - 90.79 × 90.79 µm, 42.1 %
      - 108.16 × 108.16 µm, 42.5 %
    * - Standard cells
-     - 3,759 cells, 482.7 µm²
+     - 3,512 cells, 466.3 µm²
      - 29,982 cells, 3,983.8 µm²
      - 12,047 cells, 1,619.0 µm²
      - 25,641 cells, 3,245.8 µm²
@@ -285,7 +296,7 @@ input and the job queue split, which have since changed all four units.
      - 20 × ``fakeram7_64x25`` and 2 × ``fakeram_64x20``, 1,692.4 µm²
      - 11 macros, 1,530.0 µm²
    * - Power, WC and BC
-     - 0.520 mW and 0.826 mW
+     - 0.532 mW and 0.850 mW
      - 20.458 mW and 22.648 mW
      - 23.408 mW and 24.348 mW
      - 13.768 mW and 15.433 mW
@@ -295,24 +306,25 @@ input and the job queue split, which have since changed all four units.
      - 0 and 0
      - 0 and 0
    * - Run time, peak memory
-     - 124.9 min, 5.2 GB
+     - 8.0 min, 3.2 GB
      - 198.8 min, 9.0 GB
      - 161.5 min, 4.7 GB
      - 134.3 min, 9.1 GB
    * - ``make pnr-gate`` on the routed netlist
-     - 11 one-bit outputs known in every cycle after reset, pass
+     - 11 one-bit outputs known in every cycle after reset, pass (``o_aw``
+       and ``o_w`` unknown, not judged)
      - 6 one-bit outputs known in every cycle after reset, pass
      - 10 one-bit outputs known in every cycle after reset, pass (6 bits of
        ``o_llr_rd_data`` unknown, not judged)
      - 11 one-bit outputs known in every cycle after reset, pass (``o_aw``
        and ``o_w`` unknown, not judged)
 
-The ``fol_out`` run predates the per-unit configuration ports. Its die was
-set by the 3,957 pins of the whole register set, not by its cells, on a 4 %
-core, and it has 418 pins now (see the synthesis document, section
-Configuration ports). Its tightest path is ``o_res_ready``, which depends on
+The tightest setup path of ``fol_out`` is ``o_res_ready``, which depends on
 the ring state and on ``i_quiesce`` and the ring size in ``i_cfg`` through
-logic alone.
+logic alone. Its tightest hold path at BC runs from a register through one
+hold buffer and the output buffer. Its utilization is above the common 40 %
+because the die is sized from the synthesized cells, before clock tree
+synthesis adds its 448 hold buffers.
 
 The tightest ``fol_ilv`` path is the backward generator step, from the job
 input through the modular add into ``g_r``. The macro read path to
@@ -348,65 +360,67 @@ Hold buffers
 ~~~~~~~~~~~~
 
 The table gives the hold buffers that the flow inserted with the earlier
-minimum port delays of ±62.5 ps and with the present ±205 ps. Clock tree
-synthesis inserts them. The repair after global routing found no further
-hold violation in ``fol_spill`` and ``fol_siso``.
+minimum port delays of ±62.5 ps, with ±205 ps and no hold margin, and with
+the present ±155 ps and the 20 ps margin. Clock tree synthesis inserts them.
+The repair after global routing found no further hold violation in
+``fol_spill``, ``fol_siso`` and ``fol_out``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 56
+   :widths: 16 28 28 28
 
    * - Unit
      - ±62.5 ps
      - ±205 ps
+     - ±155 ps, 20 ps margin
+   * - fol_out
+     - none recorded
+     - stopped at the platform limit of 20 % of the instances (658 buffers)
+     - 448
    * - fol_spill
      - 7,471, with the buffer limit raised to half the instances
-     - 212, within the platform limit of 20 %
+     - 212
+     - not laid out
    * - fol_siso
      - about 1,400
      - 218
+     - not laid out
    * - fol_ingress
      - none recorded
      - 739
+     - not laid out
    * - fol_regs
      - 698
-     - not laid out again
+     - not laid out
+     - not laid out
    * - fol_ilv
      - about 1,400
-     - not laid out again
-   * - fol_out, fol_jobq
+     - not laid out
+     - not laid out
+   * - fol_jobq
      - none recorded
-     - ``fol_out`` stopped at the platform limit (below), ``fol_jobq``
-       not laid out again
+     - not laid out
+     - not laid out
+
+A unit with a short clock tree needs many hold buffers for its size. The
+tree of ``fol_out`` is two to three buffers deep, with a leaf on the worst
+hold path at 68 ps at BC, so its registers switch about 50 ps before the
+figure assumes and its outputs take hold buffers.
 
 Units without a finished layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``fol_spill`` routes with no DRC violation and meets setup at both corners
-and hold at WC, but 203 outputs of ``o_tok`` miss hold at BC by up to
-17.2 ps in the routed design. Each is a register of the token stage driving
-its output through the output buffer alone. In the routed design the leaves
-of the ``fol_spill`` tree are at 118 to 166 ps at BC and 186 to 255 ps at WC
-(OpenSTA ``report_clock_latency`` on the routed database with its
-parasitics), so the 170 ps of the budget is close to the latest leaf, and a
-register on an early leaf changes its output before the 205 ps. The estimate
-after global routing showed no hold violation, so the flow did not repair
-them. A figure based on the earliest leaf (about 120 ps, or 155 ps with the
-clock-to-output time) would leave these outputs about 30 ps of margin and
-cost more hold buffers at WC. It has not been run.
-
-``fol_out`` on its present port (about 3,300 cells) stopped in clock tree
-synthesis. Its tree is three buffers deep for 465 registers, much shorter
-than the tree the budget assumes, and 153 outputs (``o_w``, ``o_aw`` and the
-event outputs) changed up to 66.7 ps before the 205 ps. Hold repair reached
-the platform limit of 20 % of the instances after 658 buffers with
-−37.7 ps left. With the insertion delay of the budget set to 120 ps (155 ps in
-all) and the present RTL, ``make pnr UNIT=fol_out`` took 235 hold buffers,
-routed with no violation in 8.5 minutes on a 33.9 µm square die and met setup
-(+82.2 ps at WC), but missed hold at BC by 13.1 ps on ``o_w[32]``, again a
-register straight to its output that the estimate after global routing
-passed. A hold margin for the repair steps (``HOLD_SLACK_MARGIN``) of about
-20 ps would cover that difference. Neither change is in the repository.
+``fol_spill`` was laid out with minimum port delays of ±205 ps (170 ps for
+the latest leaf of a tree plus 35 ps) and no hold margin. It routes with no
+DRC violation and meets setup at both corners and hold at WC, but 203 outputs
+of ``o_tok`` miss hold at BC by up to 17.2 ps in the routed design. Each is a
+register of the token stage driving its output through the output buffer
+alone. The leaves of its tree are at 118 to 166 ps at BC and 186 to 255 ps at
+WC (OpenSTA ``report_clock_latency`` on the routed database with its
+parasitics), so a register on an early leaf changes its output before the
+205 ps. The estimate after global routing showed no hold violation, so the
+flow did not repair them. The present figure and margin were set for these
+paths, and ``fol_spill`` has not been laid out with them.
 
 ``fol_ingress`` stopped in global routing with 176 overflows, all in the
 4 µm channel between two ``fakeram7_64x256`` tiles of the context store
@@ -429,13 +443,14 @@ register, which is an RTL change, and the tiles need fixed places as in
        setup slack at WC after clock tree synthesis, +419.6 ps after global
        routing, 10,824 violations after the first routing pass and 1,698 after
        the second
+   * - fol_spill
+     - misses hold at BC with ±205 ps (above), not laid out with the present
+       budget
    * - fol_regs
      - not laid out with the present budget. With ±62.5 ps it reached
        +102.1 ps of setup and +26.6 ps of hold slack after global routing.
    * - fol_ingress
      - stopped in global routing (above)
-   * - fol_out
-     - stopped in clock tree synthesis (above)
    * - fol_acq, fol_sync, fol_fade, fol_mf
      - not laid out
 
@@ -470,14 +485,12 @@ What the layout does not cover
 - The top level is not assembled from the unit layouts, so the clock skew
   between units and the wires between them are not timed. The port budget
   leaves them 40 % of the period (15 % across a unit's input-to-output path).
-- The minimum port delays are one figure for every unit and both corners.
-  They fit a unit whose own tree is about as long as a neighbour's
-  (``fol_spill``, ``fol_siso``). A small unit with a short tree
-  (``fol_out``) cannot hold its outputs that long, and a register on an
-  early leaf of a long tree misses by a few picoseconds (``fol_spill``).
+- The minimum port delays are one figure for every unit and both corners,
+  taken from the earliest leaf of a long tree. A unit with a short tree
+  (``fol_out``) holds its outputs that long only with hold buffers, and the
+  figure has been checked on ``fol_out`` alone.
 - ``fol_ilv`` and ``fol_jobq`` were laid out with the earlier minimum
-  delays of ±62.5 ps. ``fol_out`` passes only on its earlier port, which
-  carried the whole register set (3,957 pins), on a 4 % core.
+  delays of ±62.5 ps, and ``fol_spill`` with ±205 ps and no hold margin.
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
   one-bit output in the eight cycles after reset. Multi-bit outputs are
