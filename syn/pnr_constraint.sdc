@@ -13,10 +13,10 @@ set port_max [expr {$clock_period * (1.0 - $unit_share)}]
 
 # Minimum delays stand for a neighbouring unit on the same clock tree. Its
 # launching register may sit on the earliest leaf of that tree, about 120 ps
-# at the fast corner in the laid-out units, and a DFFHQNx1 at the fast corner
-# switches about 35 ps after its clock. Hold is tightest at the fast corner,
-# so every input changes no earlier than 155 ps after the edge, and every
-# output must hold until then.
+# at the fast corner in a large unit (118 ps in fol_spill), and a DFFHQNx1
+# at the fast corner switches about 35 ps after its clock. Hold is tightest
+# at the fast corner, so every input changes no earlier than 155 ps after the
+# edge, and every output must hold until then.
 #
 # Hold repair aims 20 ps above zero (HOLD_SLACK_MARGIN in pnr_config.mk),
 # because the flow repairs hold only up to global routing, and a register
