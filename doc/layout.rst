@@ -472,7 +472,8 @@ The channel is not the main source of the routing violations. Global routing
 has no overflow on any layer with either placement (M2 and M3 are the
 busiest at 34 % and 31 %), and the first detailed-routing pass ended with
 10,824 violations on the fixed places, against 11,200 on the placer's, and
-the second with 1,698 against 1,750. The earlier run stalled at about 1,400
+the second with 1,698 against 1,750. That run was stopped in its third
+pass, so fol_siso has no finished layout. The earlier run stalled at about 1,400
 violations in its third pass. Where the remaining violations
 lie has not been read, because the router writes its report only every fifth
 pass. If they sit in the add-compare-select datapath, a lower
