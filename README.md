@@ -103,33 +103,18 @@ make ci PYTHON=build/venv/bin/python
 | `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. The rows of one testbench share a copy of `rtl/` and its builds, each row behind a run-time select, after the copy has passed their tests with no row selected. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line and branch figures per unit for both builds, the top-level port bits that toggle and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
-On the last full run of `.ci/run` on a clean clone with an empty HOME (31
-minutes on 8 cores that were also running a second CI run and link
-measurements, at a load of 15 to 33), lint and elab passed for both builds,
-`make ram-report` passed, `make formal` passed 38 of 38 tasks, `make test`
-passed 248 tests with 9 strict expected failures in 820 s, `make synth-lean`
-passed with 182,230 cells, `make mutants` closed all 262 rows of the table
-in 526 s on 8 workers (229 killed, 31 proved equivalent, 2 waived) and
-`make coverage` passed. Commits after that run change only the README and
-the synthesis and verification documents, with the figures of a `make synth`
-run on the same RTL.
-
-On two cores, `.ci/run` passed in 43 minutes 49 seconds (4,050 s of CPU
-time) on a clean clone with an empty HOME, restricted to cores 0 and 1 of
-the 8-core machine (`taskset -c 0,1`, so `JOBS=2`), with the revision
-before the shared front-end slot input was merged. `make formal` took 211 s,
-`make test` beside `make synth-lean` 1,742 s, `make mutants` 638 s, and the
-Python environment, lint, elab, the RAM report and coverage 38 s together.
-The results were the same as in the run above. For part of `make test` a
-process from outside the run shared one of the two cores. On the revision
-before the per-burst gain was merged, on the same two cores with no outside
-process, `make test` beside
-`make synth-lean` took 1,375 s (254 passed, 15 strict expected failures)
-and `make mutants` 614 s (all 262 rows closed as above), so the whole
-`.ci/run` comes to about 37 minutes, an estimate that adds these parts to
-the other steps of the full run. `make coverage` failed in that run (see
-the known issues). The steps are listed in the verification document,
-section Run time.
+On the last full run of `.ci/run`, on a clean clone with an empty HOME
+restricted to two cores of an 8-core machine (`taskset -c 0,1`, so
+`JOBS=2`), the whole run passed in 39 minutes 53 seconds. Lint and elab
+passed for both builds, `make ram-report` passed, `make formal` passed 38
+of 38 tasks in 228 s, `make test` passed 281 tests with 5 strict expected
+failures in 1,410 s beside `make synth-lean` (182,305 cells), `make
+mutants` closed all 262 rows of the table in 698 s (229 killed, 31 proved
+equivalent, 2 waived) and `make coverage` passed. The other cores
+of the machine ran unrelated layout and simulation jobs. Commits after
+that run change only the README, the layout document and the layout
+flow's files in `syn/`, which `make ci` does not read. The steps of earlier
+two-core runs are in the verification document, section Run time.
 
 These targets run outside CI:
 
@@ -201,7 +186,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +789.3 ps worst (fol_mf) in both builds, no unit with negative slack, on the present RTL | `make synth` |
 | Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,920 (34,202, 20,319, 24,153 and 32,246) on the present RTL with the burst gain and the floor rules, each unit with positive setup slack at the slow corner (worst +789.3 ps, fol_mf). The run before them gave 110,135 | `make synth` |
 | Standard-cell area | reported | 264,113 cells and 33,284.6 µm² in the default build, 238,590 cells and 30,119.9 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
-| Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 182,230 generic cells, passes | `make synth-lean` |
+| Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 182,305 generic cells, passes | `make synth-lean` |
 | Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out on the present minimum port delays of ±155 ps with a 20 ps hold margin: setup +81.1 ps (WC) and +493.2 ps (BC), hold +48.3 ps (WC) and +6.5 ps (BC), 46.4 % of a 33.9 µm square die, 3,512 cells of 466.3 µm² and no macros, 0.532 mW (WC) and 0.850 mW (BC) at input activity 0.1, 0 DRC violations, 8.0 min, 448 hold buffers, pass. fol_ilv: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min, pass. fol_jobq: setup +6.3 ps and +350.0 ps, hold +35.8 ps and +25.3 ps, 42.1 % of a 90.8 µm square die, 12,047 cells of 1,619.0 µm² and 22 macros of 1,692.4 µm², 23.408 mW and 24.348 mW, 0 DRC violations, 161.5 min, pass. Both on the earlier minimum port delays of ±62.5 ps. fol_spill, measured on the earlier ±205 ps with no hold margin: setup +39.4 ps and +458.2 ps, hold +50.6 ps (WC) and −17.2 ps (BC, 203 `o_tok` outputs), 42.5 % of a 108.2 µm square die, 25,641 cells of 3,245.8 µm² and 11 macros of 1,530.0 µm², 13.768 mW and 15.433 mW, 0 DRC violations, 134.3 min, 212 hold buffers, missed on hold. fol_ingress stopped in global routing (two context-store macros with facing pins) and misses the output budget by 125.6 ps on `o_tok`. fol_siso, with its tiles placed at the core edges, reached +419.6 ps after global routing and was stopped in its third detailed-routing pass, with 10,824 and 1,698 violations after the first two passes (11,200 and 1,750 on the macro placer's places), so the macro channel is not the main cause of its routing violations. fol_regs and the front-end units fol_acq, fol_sync, fol_fade and fol_mf are not laid out on the present budget (`doc/layout.rst`) | `make pnr UNIT=<unit>`, `make pnr-gate UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB). With the burst gain in the reference path the fixed-point receivers reach 3.97 and 4.01 dB, and the run gave −0.87 and −0.83 dB against a float point of 4.84 dB. The float receiver is unchanged, but its bit error rate is not monotonic where whole bursts fail (1.4e-4 at 4.16 dB, 2.6e-4 at 4.35 dB and 2.8e-4 at 4.65 dB), so the sweep placed its point far from the earlier run | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB). With the burst gain in the reference path −0.14 and −0.08 dB (7.27 and 7.32 dB against a float point of 7.41 dB), 14 minutes for both K on 3 workers of a busy machine | `make link-fixed` |
@@ -217,9 +202,9 @@ cover points in `dv/sva/*_cov.sv`.
 | Top-level port bits toggling both ways | every bit | 369 of 412 bits in each build, counted after the first reset, 29 waived as tied off, the other 14 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in the default build, where the check is made. The lean build hits 37, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
-| Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 638 s on 2 workers in the two-core `.ci/run` | `make mutants` |
+| Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 698 s on 2 workers in the two-core `.ci/run` | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
-| Correctness properties and the inner state-metric range at 7 bits | proved | 38 of 38 tasks pass: seven proofs by k-induction (unbounded), the metric range as an induction split into 19 step tasks and a base task from reset (unbounded), nine bounded runs from reset that are checks and not proofs, and two cover tasks, with the bounds and reductions in Verification, Formal proofs. 1,638 s on 3 jobs of a busy machine | `make formal` |
+| Correctness properties and the inner state-metric range at 7 bits | proved | 38 of 38 tasks pass: seven proofs by k-induction (unbounded), the metric range as an induction split into 19 step tasks and a base task from reset (unbounded), nine bounded runs from reset that are checks and not proofs, and two cover tasks, with the bounds and reductions in Verification, Formal proofs. 228 s on 2 jobs in the two-core `.ci/run` | `make formal` |
 | State-metric range of the outer half at 7 bits and of the inner half at full width | proved | 71 of 71 tasks pass: two inductions split into one task per lemma, the outer half at 7 bits (50 step tasks and a base task from reset) and the inner half at full width (19 step tasks and a base task), unbounded. 5,785 s on 3 jobs of a busy machine | `make formal-full` |
 | ISI term of h0 at BT 0.3 | 0.057 Eb | 0.0569 Eb | `make test` (`dv/tests/model`) |
 
@@ -527,9 +512,7 @@ busy machine.
   1,600 to 2,000 cycles, not run), completes normally instead of as ABORTED.
   The ingress load tests check the pick bounds, and no top-level test runs a
   group reset at full load with a burst ending at the request.
-- On two cores `.ci/run` took 44 minutes with a process from outside the
-  run on one of the cores, and about 37 minutes is estimated from parts
-  measured without it before the per-burst gain was merged. Both are inside
-  the 60 minutes set for a two-core machine and the 120 that CI allows, but above the half hour aimed at.
-  `make test` beside `make synth-lean` is more than half of it, and no test
-  was shortened to save time.
+- On two cores `.ci/run` took 40 minutes, inside the 60 minutes set for a
+  two-core machine and the 120 that CI allows, but above the half hour
+  aimed at. `make test` beside `make synth-lean` is more than half of it,
+  and no test was shortened to save time.
