@@ -1,6 +1,5 @@
 """Pilot-anchored loops on a copy of the front-end model, paired with the present loops."""
 
-import argparse
 import math
 import multiprocessing
 import sys
@@ -400,13 +399,10 @@ def paired_task(task):
 
 def main():
     global PHASE_GAIN, FREQ_GAIN, TIMING_GAIN, PILOT_SHIFT, LEAD_SHIFT, VERIFY_MIN, SWITCH_GROUP, CORRECT_FROM
-    parser = argparse.ArgumentParser(description="Pilot-anchored loops against the present loops on paired bursts")
-    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--seed", type=int, default=1, help="seed of the burst stream")
+    parser = common.link_parser("Pilot-anchored loops against the present loops on paired bursts")
+    parser.set_defaults(chunk=4)
     parser.add_argument("--bursts", type=int, default=200, help="bursts per point")
-    parser.add_argument("--chunk", type=int, default=4, help="bursts per worker task")
     parser.add_argument("--k", type=int, choices=[64, 1024], action="append", help="burst lengths (default both)")
-    parser.add_argument("--build", choices=["default", "lean"], action="append", help="builds (default both)")
     parser.add_argument("--loops", default=",".join(LOOPS), help="loop versions, comma-separated")
     parser.add_argument("--edge", choices=["none", "clock", "freq", "rate", "step"], default="none",
                         help="put every burst at an edge: 100 ppm clock, 0.02 cycle per symbol, the largest "
@@ -434,7 +430,7 @@ def main():
     started = time.time()
     for k in args.k or [1024, 64]:
         profile = common.link_profile(k)
-        for build in args.build or ["default", "lean"]:
+        for build in common.builds(args):
             ebn0 = OPERATING_POINT[(k, build)]
             base = dict(profile=profile, fade_en=build == "default", ebn0=ebn0, loops=loops, tau=args.tau,
                         table=common.maxstar_table() if build == "default" else None, **edge)
