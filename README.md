@@ -112,8 +112,9 @@ failures in 1,410 s beside `make synth-lean` (182,305 cells), `make
 mutants` closed all 262 rows of the table in 698 s (229 killed, 31 proved
 equivalent, 2 waived) and `make coverage` passed. The other cores
 of the machine ran unrelated layout and simulation jobs. Commits after
-that run change only the README, the layout document and the layout
-flow's files in `syn/`, which `make ci` does not read. The steps of earlier
+that run change only the README, the layout document, the layout flow's
+files in `syn/` and the option parsing of `dv/link/track.py`, none of
+which `make ci` reads. The steps of earlier
 two-core runs are in the verification document, section Run time.
 
 These targets run outside CI:
