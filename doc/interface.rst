@@ -89,7 +89,8 @@ lost. The APB port answers from the first cycle after ``i_rst_n`` rises.
 that follow, while the context of every channel is initialized. It then rises
 and stays high while ``CTRL.QUIESCE`` is clear. It never drops for load. A
 sample that finds the intake full is dropped and counted, which never happens
-to a stream that keeps to the pacing rule of section Sample intake.
+to a stream that keeps to the pacing rule of section Sample intake and in
+which no channel sends twice within 22 slots (440 cycles).
 
 To reset the block while the rest of the system keeps running, first set
 ``CTRL.QUIESCE``. The block then accepts no samples, starts no new AXI
@@ -444,8 +445,9 @@ the rules of section Reset requests, which also gives the bounds on the
 delay from the request. Every job of the channel created
 before that point is aborted wherever it is (waiting for its spill writes,
 pending, queued, being fetched or decoding) and completes once as ABORTED.
-A channel reset applies even when the channel receives no samples. The burst
-sequence number of the channel restarts at 0.
+A channel reset applies even when the channel receives no samples. The
+channel's burst count restarts at 0, so its first burst after the reset
+carries sequence number 1.
 
 There is one exception. An aborted job that was still waiting for its spill
 writes is placed like any other job when they finish. If the queue is full

@@ -116,7 +116,9 @@ in any stretch of n consecutive cycles it sends at most 16 + floor(n / 25)
 samples. It can therefore send 16 samples back-to-back, but on average no
 more than one sample every 25 cycles. A stream within the rule never finds the
 FIFO full, however many channels are reset and whenever, as long as no
-channel sends twice within six slots. A stream beyond it can fill the FIFO, and every sample that
+channel sends twice within 22 slots (440 cycles). A sample waits at most 16
+slots in the FIFO, so such a channel never finds its own token in flight.
+A stream beyond either rule can fill the FIFO, and every sample that
 then arrives is dropped and counted by rule 2 (``CNT_OVERFLOW`` and the
 channel's bit in ``CH_OVERFLOW``). For example, 17 samples sent back-to-back
 into an empty FIFO with no pick in the cycles of the second to the sixteenth

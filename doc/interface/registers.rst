@@ -492,7 +492,9 @@ follows.
    ``COMMIT_BUSY`` in the next cycle and nothing else changes.
 3. Otherwise ``STATUS.COMMIT_PENDING`` is set and the shadow goes to the
    profile checker in fol_ilv, which ends within 2·N + 8 cycles of its
-   start (see Profile commit check).
+   start (see Profile commit check). The check starts in the cycle after
+   the access phase of the ``COMMIT`` write, and ``STATUS`` shows its
+   result from the cycle after it ends.
 4. If the checker accepts the profile, the shadow is written into copy c and
    ``prof_cur[p]`` becomes c in the same cycle. ``COMMIT_RESULT`` becomes
    ``COMMIT_DONE``.
