@@ -555,6 +555,10 @@ module fol_spill
                    phase_r == PH_CALC && tok_r.valid && tok_r.verify_pass |-> rs_r.cur_size == '0)
   else $error("fol_spill: verify_pass for channel %0d while a burst is stored", tok_r.ch);
 
+  a_busy_lookup_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_LOAD |-> !req_valid)
+  else $error("fol_spill: write request in the cycle of the registered busy lookup");
+
   a_tokjob_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_final |-> !tokjob_valid_r)
   else $error("fol_spill: lost-final job overwritten");

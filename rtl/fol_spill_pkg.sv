@@ -10,8 +10,9 @@ package fol_spill_pkg;
   localparam int STAGE_WORDS = NUM_CH * 2;
   localparam int STAGE_ADDR_W = CH_W + 1;
   localparam int REQ_DEPTH = 16;
-  localparam int HDR_DEPTH = 2;
-  localparam int TRK_DEPTH = 8;
+  localparam int HDR_DEPTH = 8;
+  localparam int TRK_DEPTH = 24;
+  localparam int HDR_TRK_DEPTH = 10;
   localparam int HDR_BODY_W = 224;
   localparam int RING_PAGE_UNITS_LOG2 = 7;
 
@@ -50,6 +51,12 @@ package fol_spill_pkg;
   } hdr_buf_t;
 
   // Write waiting for its response
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic            is_hdr;
+  } wr_sent_t;
+
+  // Header write waiting for its response, and the burst it finishes
   typedef struct packed {
     logic [CH_W-1:0]       ch;
     logic                  is_hdr;

@@ -51,58 +51,77 @@ module fol_spill_wr
 );
 
   localparam int REQ_PTR_W = $clog2(REQ_DEPTH);
-  localparam int TRK_PTR_W = $clog2(TRK_DEPTH);
   localparam int HDR_PTR_W = $clog2(HDR_DEPTH);
+  localparam int HDR_BUF_W = $bits(hdr_buf_t);
+  localparam int TRK_PTR_W = $clog2(TRK_DEPTH);
+  localparam int TRK_CNT_W = $clog2(TRK_DEPTH + 1);
+  localparam int HDR_TRK_PTR_W = $clog2(HDR_TRK_DEPTH);
+  localparam int HDR_TRK_CNT_W = $clog2(HDR_TRK_DEPTH + 1);
   localparam int BEAT_W = 2;
   localparam int RING_PROD_W = CH_W + RING_SIZE_W;
 
   // Write queue
-  wr_req_t    [  REQ_DEPTH-1:0] req_r;
-  logic       [  REQ_DEPTH-1:0] req_live_r;
-  logic       [  REQ_PTR_W-1:0] req_head_r;
-  logic       [  REQ_PTR_W-1:0] req_tail_r;
-  logic       [    REQ_PTR_W:0] req_count_r;
-  wr_req_t                      req_head;
-  logic                         req_pop;
+  wr_req_t    [    REQ_DEPTH-1:0] req_r;
+  logic       [    REQ_DEPTH-1:0] req_live_r;
+  logic       [    REQ_PTR_W-1:0] req_head_r;
+  logic       [    REQ_PTR_W-1:0] req_tail_r;
+  logic       [      REQ_PTR_W:0] req_count_r;
+  wr_req_t                        req_head;
+  logic                           req_pop;
 
   // Header buffers
-  hdr_buf_t   [  HDR_DEPTH-1:0] hdr_r;
-  logic       [  HDR_PTR_W-1:0] hdr_head_r;
-  logic       [  HDR_PTR_W-1:0] hdr_tail_r;
-  logic       [    HDR_PTR_W:0] hdr_count_r;
-  logic                         hdr_pop;
+  logic       [    HDR_PTR_W-1:0] hdr_head_r;
+  logic       [    HDR_PTR_W-1:0] hdr_tail_r;
+  logic       [      HDR_PTR_W:0] hdr_count_r;
+  logic                           hdr_rd;
+  hdr_buf_t                       hdr_rd_data;
+  logic                           hdr_pop;
 
   // Writes awaiting response
-  wr_trk_t    [  TRK_DEPTH-1:0] trk_r;
-  logic       [  TRK_DEPTH-1:0] trk_live_r;
-  logic       [  TRK_PTR_W-1:0] trk_head_r;
-  logic       [  TRK_PTR_W-1:0] trk_tail_r;
-  logic       [    TRK_PTR_W:0] trk_count_r;
-  wr_trk_t                      trk_head;
-  logic                         trk_push;
-  logic                         b_fire;
+  wr_sent_t   [    TRK_DEPTH-1:0] trk_r;
+  logic       [    TRK_DEPTH-1:0] trk_live_r;
+  logic       [    TRK_PTR_W-1:0] trk_head_r;
+  logic       [    TRK_PTR_W-1:0] trk_tail_r;
+  logic       [    TRK_CNT_W-1:0] trk_count_r;
+  wr_sent_t                       trk_head;
+  logic                           trk_push;
+  logic                           trk_pop;
+  logic                           b_fire;
+
+  // Header writes awaiting response
+  wr_trk_t    [HDR_TRK_DEPTH-1:0] hdr_trk_r;
+  logic       [HDR_TRK_PTR_W-1:0] hdr_trk_head_r;
+  logic       [HDR_TRK_PTR_W-1:0] hdr_trk_tail_r;
+  logic       [HDR_TRK_CNT_W-1:0] hdr_trk_count_r;
+  logic                           hdr_trk_push;
+  logic                           hdr_trk_pop;
+
+  // Channel lookup
+  logic                           busy_hit;
+  logic                           busy_r;
 
   // Engine
-  eng_state_e                   state_r;
-  wr_req_t                      cur_r;
-  logic       [    STAGE_W-1:0] half_r;
-  logic       [RING_PROD_W-1:0] prod_r;
-  logic       [ AXI_ADDR_W-1:0] addr_r;
-  logic                         aw_done_r;
-  logic                         w_done_r;
-  logic                         send_done;
-  logic       [     BEAT_W-1:0] beat_r;
-  logic       [     BEAT_W-1:0] last_beat;
-  logic                         aw_fire;
-  logic                         w_fire;
-  logic                         w_last;
-  logic                         start;
-  logic       [          255:0] hdr_image;
+  eng_state_e                     state_r;
+  wr_req_t                        cur_r;
+  logic       [      STAGE_W-1:0] half_r;
+  logic       [  RING_PROD_W-1:0] prod_r;
+  logic       [   AXI_ADDR_W-1:0] addr_r;
+  logic                           aw_done_r;
+  logic                           w_done_r;
+  logic                           send_done;
+  logic       [       BEAT_W-1:0] beat_r;
+  logic       [       BEAT_W-1:0] last_beat;
+  logic                           aw_fire;
+  logic                           w_fire;
+  logic                           w_last;
+  logic                           start;
+  hdr_buf_t                       hdr_cur_r;
+  logic       [            255:0] hdr_image;
   // Only the sequence number is read back from the buffered header
   /* verilator lint_off UNUSEDSIGNAL */
-  hdr_t                         hdr_cur;
+  hdr_t                           hdr_cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [ AXI_DATA_W-1:0] half_beat;
+  logic       [   AXI_DATA_W-1:0] half_beat;
 
   assign req_head   = req_r[req_head_r];
   assign trk_head   = trk_r[trk_head_r];
@@ -111,11 +130,11 @@ module fol_spill_wr
 
   // Look up waiting halves and busy channels
   always_comb begin
-    o_busy = (state_r != ENG_IDLE) && (cur_r.ch == i_busy_ch);
-    o_wait = 1'b0;
+    busy_hit = (state_r != ENG_IDLE) && (cur_r.ch == i_busy_ch);
+    o_wait   = 1'b0;
     for (int i = 0; i < REQ_DEPTH; i++) begin
       if (req_live_r[i] && req_r[i].ch == i_busy_ch) begin
-        o_busy = 1'b1;
+        busy_hit = 1'b1;
       end
       if (req_live_r[i] && !req_r[i].is_hdr && req_r[i].ch == i_wait_ch
           && req_r[i].sub == i_wait_sub) begin
@@ -124,17 +143,32 @@ module fol_spill_wr
     end
     for (int i = 0; i < TRK_DEPTH; i++) begin
       if (trk_live_r[i] && trk_r[i].ch == i_busy_ch) begin
-        o_busy = 1'b1;
+        busy_hit = 1'b1;
       end
     end
   end
 
-  // Take the next write when the staging port and a response slot are free
+  // Register the busy lookup, which fol_spill reads only at PH_CALC. No
+  // request enters the queue in the cycle before, so the registered result
+  // differs only for a write answered in that cycle, which still counts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+    end else begin
+      busy_r <= busy_hit;
+    end
+  end
+
+  assign o_busy = busy_r;
+
+  // Take the next write when the staging port and the response slots are free
   assign start = (state_r == ENG_IDLE) && (req_count_r != '0) && !i_quiesce
-      && (trk_count_r != (TRK_PTR_W + 1)'(TRK_DEPTH)) && (req_head.is_hdr || i_stage_ok);
+      && (trk_count_r != TRK_CNT_W'(TRK_DEPTH))
+      && (req_head.is_hdr ? (hdr_trk_count_r != HDR_TRK_CNT_W'(HDR_TRK_DEPTH)) : i_stage_ok);
   assign req_pop = start;
   assign o_stage_rd = start && !req_head.is_hdr;
   assign o_stage_addr = {req_head.ch, req_head.sub};
+  assign hdr_rd = start && req_head.is_hdr;
 
   // Maintain the write queue
   always_ff @(posedge i_clk) begin
@@ -168,7 +202,8 @@ module fol_spill_wr
     end
   end
 
-  // Maintain the header buffers
+  // Maintain the header buffers. A buffer is free again in the cycle after
+  // its read, once the engine has its own copy.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hdr_head_r  <= '0;
@@ -185,12 +220,18 @@ module fol_spill_wr
     end
   end
 
-  // Store the header
-  always_ff @(posedge i_clk) begin
-    if (i_hdr_valid) begin
-      hdr_r[hdr_tail_r] <= i_hdr;
-    end
-  end
+  fol_ram_1r1w #(
+      .DEPTH(HDR_DEPTH),
+      .WIDTH(HDR_BUF_W)
+  ) u_hdr_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (hdr_rd),
+      .i_rd_addr(hdr_head_r),
+      .o_rd_data(hdr_rd_data),
+      .i_wr_en  (i_hdr_valid),
+      .i_wr_addr(hdr_tail_r),
+      .i_wr_data(i_hdr)
+  );
 
   // Run one write at a time: data, address, then AW and W together
   assign last_beat = cur_r.is_hdr ? BEAT_W'(3) : BEAT_W'(1);
@@ -250,11 +291,14 @@ module fol_spill_wr
     end
   end
 
-  // Capture the half and form the address
+  // Capture the half or the header and form the address
   always_ff @(posedge i_clk) begin
     if (state_r == ENG_DATA) begin
       half_r <= i_stage_data;
       prod_r <= cur_r.ch * i_ring_size;
+    end
+    if (hdr_pop) begin
+      hdr_cur_r <= hdr_rd_data;
     end
     if (state_r == ENG_ADDR) begin
       addr_r <= {i_ring_page, 12'b0} + AXI_ADDR_W'({prod_r, 12'b0})
@@ -272,9 +316,9 @@ module fol_spill_wr
     end
   end
 
-  assign hdr_image = {{(256 - HDR_BODY_W) {1'b0}}, hdr_r[hdr_head_r].body};
+  assign hdr_pop = (state_r == ENG_DATA) && cur_r.is_hdr;
+  assign hdr_image = {{(256 - HDR_BODY_W) {1'b0}}, hdr_cur_r.body};
   assign hdr_cur = hdr_image;
-  assign hdr_pop = send_done && cur_r.is_hdr;
 
   assign o_aw_valid = (state_r == ENG_SEND) && !aw_done_r;
   assign o_aw.addr = addr_r;
@@ -284,9 +328,14 @@ module fol_spill_wr
   assign o_w.strb = '1;
   assign o_w.last = w_last;
 
-  // Record each write at its address handshake
+  // Record each write at its address handshake. Responses of ID 0 come in
+  // order, so the oldest write is the one answered, and the oldest header
+  // entry belongs to it when it is a header.
   assign trk_push = aw_fire;
+  assign hdr_trk_push = aw_fire && cur_r.is_hdr;
   assign b_fire = i_b_valid && o_b_ready;
+  assign trk_pop = b_fire && (trk_count_r != '0);
+  assign hdr_trk_pop = trk_pop && trk_head.is_hdr;
   assign o_b_ready = (trk_count_r == '0) || !trk_head.is_hdr || i_done_ready;
 
   // Track the writes awaiting response
@@ -299,31 +348,59 @@ module fol_spill_wr
     end else begin
       if (trk_push) begin
         trk_live_r[trk_tail_r] <= 1'b1;
-        trk_tail_r <= trk_tail_r + 1'b1;
+        trk_tail_r <= (trk_tail_r == TRK_PTR_W'(TRK_DEPTH - 1)) ? '0 : trk_tail_r + 1'b1;
       end
-      if (b_fire) begin
+      if (trk_pop) begin
         trk_live_r[trk_head_r] <= 1'b0;
-        trk_head_r <= trk_head_r + 1'b1;
+        trk_head_r <= (trk_head_r == TRK_PTR_W'(TRK_DEPTH - 1)) ? '0 : trk_head_r + 1'b1;
       end
-      trk_count_r <= trk_count_r + (TRK_PTR_W + 1)'(trk_push) - (TRK_PTR_W + 1)'(b_fire);
+      trk_count_r <= trk_count_r + TRK_CNT_W'(trk_push) - TRK_CNT_W'(trk_pop);
+    end
+  end
+
+  // Store the channel of each write
+  always_ff @(posedge i_clk) begin
+    if (trk_push) begin
+      trk_r[trk_tail_r].ch <= cur_r.ch;
+      trk_r[trk_tail_r].is_hdr <= cur_r.is_hdr;
+    end
+  end
+
+  // Track the header writes awaiting response
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_trk_head_r  <= '0;
+      hdr_trk_tail_r  <= '0;
+      hdr_trk_count_r <= '0;
+    end else begin
+      if (hdr_trk_push) begin
+        hdr_trk_tail_r <= (hdr_trk_tail_r == HDR_TRK_PTR_W'(HDR_TRK_DEPTH - 1)) ?
+            '0 : hdr_trk_tail_r + 1'b1;
+      end
+      if (hdr_trk_pop) begin
+        hdr_trk_head_r <= (hdr_trk_head_r == HDR_TRK_PTR_W'(HDR_TRK_DEPTH - 1)) ?
+            '0 : hdr_trk_head_r + 1'b1;
+      end
+      hdr_trk_count_r <= hdr_trk_count_r + HDR_TRK_CNT_W'(hdr_trk_push)
+          - HDR_TRK_CNT_W'(hdr_trk_pop);
     end
   end
 
   // Mark the header writes of an aborted channel
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < TRK_DEPTH; i++) begin
-      if (i_abort_valid && trk_r[i].is_hdr && trk_r[i].ch == i_abort_ch) begin
-        trk_r[i].aborted <= 1'b1;
+    for (int i = 0; i < HDR_TRK_DEPTH; i++) begin
+      if (i_abort_valid && hdr_trk_r[i].ch == i_abort_ch) begin
+        hdr_trk_r[i].aborted <= 1'b1;
       end
     end
-    if (trk_push) begin
-      trk_r[trk_tail_r].ch <= cur_r.ch;
-      trk_r[trk_tail_r].is_hdr <= cur_r.is_hdr;
-      trk_r[trk_tail_r].aborted <= cur_r.aborted
-          || (i_abort_valid && cur_r.is_hdr && cur_r.ch == i_abort_ch);
-      trk_r[trk_tail_r].hdr_off <= cur_r.pos;
-      trk_r[trk_tail_r].size <= hdr_r[hdr_head_r].size;
-      trk_r[trk_tail_r].seq <= hdr_cur.seq;
+    if (hdr_trk_push) begin
+      hdr_trk_r[hdr_trk_tail_r].ch <= cur_r.ch;
+      hdr_trk_r[hdr_trk_tail_r].is_hdr <= 1'b1;
+      hdr_trk_r[hdr_trk_tail_r].aborted <= cur_r.aborted
+          || (i_abort_valid && cur_r.ch == i_abort_ch);
+      hdr_trk_r[hdr_trk_tail_r].hdr_off <= cur_r.pos;
+      hdr_trk_r[hdr_trk_tail_r].size <= hdr_cur_r.size;
+      hdr_trk_r[hdr_trk_tail_r].seq <= hdr_cur.seq;
     end
   end
 
@@ -331,7 +408,7 @@ module fol_spill_wr
   assign o_err_valid = b_fire && i_b_err;
   assign o_err_ch = trk_head.ch;
   assign o_done_valid = i_b_valid && (trk_count_r != '0) && trk_head.is_hdr;
-  assign o_done = trk_head;
+  assign o_done = hdr_trk_r[hdr_trk_head_r];
   assign o_done_err = i_b_err;
   assign o_idle = (state_r == ENG_IDLE) && (trk_count_r == '0);
 
@@ -351,9 +428,33 @@ module fol_spill_wr
   else $error("fol_spill_wr: header buffer overflow");
 
   a_hdr_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   state_r == ENG_SEND && cur_r.is_hdr |-> hdr_count_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_rd |-> hdr_count_r != '0)
   else $error("fol_spill_wr: header write without a header");
+
+  a_hdr_rd_wr_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   hdr_rd && i_hdr_valid |-> hdr_head_r != hdr_tail_r)
+  else $error("fol_spill_wr: header buffer written in the cycle of its read");
+
+  a_trk_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   trk_push |-> trk_count_r != TRK_CNT_W'(TRK_DEPTH))
+  else $error("fol_spill_wr: more than %0d writes awaiting response", TRK_DEPTH);
+
+  a_hdr_trk_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   hdr_trk_push |-> hdr_trk_count_r != HDR_TRK_CNT_W'(HDR_TRK_DEPTH))
+  else $error("fol_spill_wr: more than %0d header writes awaiting response", HDR_TRK_DEPTH);
+
+  a_hdr_trk_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   TRK_CNT_W'(hdr_trk_count_r) <= trk_count_r)
+  else $error("fol_spill_wr: more header entries than writes awaiting response");
+
+  a_done_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_done_valid |-> hdr_trk_count_r != '0 && o_done.ch == trk_head.ch)
+  else $error("fol_spill_wr: header response of channel %0d without its header entry", trk_head.ch);
 
   a_no_4k_cross :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -380,17 +481,39 @@ module fol_spill_wr
   ))
   else $error("fol_spill_wr: W changed while stalled");
 
-  // Check that a half is captured in the cycle after its staging read
+  // Check that a half or a header is captured in the cycle after its read
   logic stage_rd_r;
+  logic hdr_rd_r;
 
   always_ff @(posedge i_clk) begin
     stage_rd_r <= o_stage_rd;
+    hdr_rd_r   <= hdr_rd;
   end
 
   a_half_read_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == ENG_DATA && !cur_r.is_hdr |-> stage_rd_r)
   else $error("fol_spill_wr: half of channel %0d captured without its staging read", cur_r.ch);
+
+  a_hdr_read_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_pop |-> hdr_rd_r)
+  else $error("fol_spill_wr: header of channel %0d captured without its buffer read", cur_r.ch);
+
+  // Check that every queued header request has its buffer written
+  logic [REQ_PTR_W:0] hdr_reqs;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_reqs <= '0;
+    end else begin
+      hdr_reqs <= hdr_reqs + (REQ_PTR_W + 1)'(i_req_valid && i_req.is_hdr) - (REQ_PTR_W + 1)'(hdr_rd);
+    end
+  end
+
+  a_hdr_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (REQ_PTR_W + 1)'(hdr_count_r) >= hdr_reqs)
+  else $error("fol_spill_wr: header request queued before its buffer was written");
 `endif
 
 endmodule

@@ -4,15 +4,16 @@ module fol_spill_wr_cov
   import fol_pkg::*;
   import fol_spill_pkg::*;
 (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
-    input logic                    i_abort_valid,
-    input logic    [     CH_W-1:0] i_abort_ch,
-    input logic    [TRK_DEPTH-1:0] i_trk_live,
-    input wr_trk_t [TRK_DEPTH-1:0] i_trk,
-    input wr_trk_t                 i_trk_head,
-    input logic                    i_b_fire,
-    input logic                    i_b_err
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_abort_valid,
+    input logic     [           CH_W-1:0] i_abort_ch,
+    input logic     [      TRK_DEPTH-1:0] i_trk_live,
+    input wr_sent_t [      TRK_DEPTH-1:0] i_trk,
+    input wr_sent_t                       i_trk_head,
+    input logic                           i_b_fire,
+    input logic                           i_b_err,
+    input logic     [$clog2(HDR_DEPTH):0] i_hdr_count
 );
 
   logic header_waits;
@@ -35,6 +36,10 @@ module fol_spill_wr_cov
   c_spill_error_mid_burst :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_b_fire && i_b_err && !i_trk_head.is_hdr);
 
+  // Three or more headers waiting in their buffers at once
+  c_header_buffers_three :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_hdr_count >= 3);
+
 endmodule
 
 bind fol_spill_wr fol_spill_wr_cov u_cov (
@@ -46,5 +51,6 @@ bind fol_spill_wr fol_spill_wr_cov u_cov (
     .i_trk        (trk_r),
     .i_trk_head   (trk_head),
     .i_b_fire     (b_fire),
-    .i_b_err      (i_b_err)
+    .i_b_err      (i_b_err),
+    .i_hdr_count  (hdr_count_r)
 );

@@ -26,6 +26,9 @@ PROFILES = {
                  gen1=0o27, f1=11, f2=42, iter_limit=9, verify_thr=0),
     (2, 0): dict(k=16, d=20, p=3, lead_len=9, lead_pat=0x0000_0100, pilot_pat=0x0007, gen0=0o23,
                  gen1=0o35, f1=3, f2=10, iter_limit=1, verify_thr=0),
+    # The reset profile: N = 168, 5 groups of 4, 188 symbols
+    (3, 0): dict(k=64, d=32, p=4, lead_len=24, lead_pat=0x00B5_A6C3, pilot_pat=0x0006, gen0=0o23,
+                 gen1=0o35, f1=101, f2=42, iter_limit=6, verify_thr=0),
 }
 
 
@@ -44,12 +47,23 @@ JOB_FIELDS = [("ch", 7), ("seq", 16), ("hdr_off", 16), ("size", 7), ("err", 1), 
 
 
 class Memory:
-    """AXI write subordinate with random stalls, delayed in-order responses and SLVERR."""
+    """AXI write subordinate with random stalls, delayed in-order responses and SLVERR.
 
-    def __init__(self, rng, ring_size, stall=0.3):
+    b_delay is the range of cycles from a write's last data beat to its
+    response. With late_accept set, nothing of a write is accepted in the
+    first late_accept cycles after its address is first offered, and every
+    beat is accepted after that.
+    """
+
+    def __init__(self, rng, ring_size, stall=0.3, b_delay=(1, 12), late_accept=None):
         self.rng = rng
         self.ring_bytes = ring_size * 4096
         self.stall = stall
+        self.b_delay = b_delay
+        self.late_accept = late_accept
+        self.offered = None
+        self.aw_open = False
+        self.w_open = False
         self.bytes = {}
         self.aw = deque()
         self.w = deque()
@@ -63,8 +77,23 @@ class Memory:
     def channel(self, addr):
         return (addr - RING_BASE) // self.ring_bytes
 
-    def ready(self):
+    def ready(self, cycle):
+        if self.late_accept is not None:
+            ready = int(self.offered is not None and cycle >= self.offered + self.late_accept)
+            return ready, ready
         return int(self.rng.random() >= self.stall), int(self.rng.random() >= self.stall)
+
+    def offer(self, cycle, aw_valid):
+        """Note the first cycle in which a write's address is offered."""
+        if aw_valid and self.offered is None:
+            self.offered = cycle
+            self.aw_open = True
+            self.w_open = True
+
+    def close(self):
+        """Forget the offer once the address and the last beat are both taken."""
+        if not self.aw_open and not self.w_open:
+            self.offered = None
 
     def take_aw(self, aw, cycle):
         addr, length = aw["addr"], aw["len"]
@@ -76,6 +105,8 @@ class Memory:
         end = RING_BASE + (ch + 1) * self.ring_bytes
         assert addr + 8 * (length + 1) <= end, f"write crosses the end of ring {ch}"
         self.aw.append((addr, length))
+        self.aw_open = False
+        self.close()
         self.match(cycle)
 
     def take_w(self, w, cycle):
@@ -84,6 +115,8 @@ class Memory:
         if w["last"]:
             self.w.append(self.beats)
             self.beats = []
+            self.w_open = False
+            self.close()
         self.match(cycle)
 
     def match(self, cycle):
@@ -98,7 +131,7 @@ class Memory:
             self.writes += 1
             self.log.append((cycle, addr, length, error))
             self.b.append({"addr": addr, "len": length, "error": error,
-                           "due": cycle + self.rng.randrange(1, 12)})
+                           "due": cycle + self.rng.randrange(*self.b_delay)})
 
     def b_head(self, cycle):
         if not self.b:
@@ -113,12 +146,13 @@ class Memory:
 
 
 class Bench:
-    def __init__(self, dut, seed, ring_size=1, stall=0.3):
+    def __init__(self, dut, seed, ring_size=1, stall=0.3, b_delay=(1, 12), late_accept=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.ring_size = ring_size
         self.model = SpillModel(ring_size)
-        self.mem = Memory(random.Random(seed + 1), ring_size, stall)
+        self.mem = Memory(random.Random(seed + 1), ring_size, stall, b_delay, late_accept)
+        self.watch = None
         self.cycle = 0
         self.slots = deque()
         self.queue_ready = True
@@ -219,7 +253,7 @@ class Bench:
                 cycle_actions[(slot_no - 1, phase)](self)
             dut.i_slot.value = int(phase == SLOT - 1)
             dut.i_quiesce.value = self.quiesce
-            aw_ready, w_ready = self.mem.ready()
+            aw_ready, w_ready = self.mem.ready(self.cycle)
             dut.i_aw_ready.value = aw_ready
             dut.i_w_ready.value = w_ready
             b_head = self.mem.b_head(self.cycle)
@@ -256,6 +290,9 @@ class Bench:
     def sample(self, cur_tok, phase, aw_ready, w_ready, b_head, job_ready, ret):
         dut = self.dut
         cycle = self.cycle
+        self.mem.offer(cycle, int(dut.o_aw_valid.value))
+        if self.watch is not None:
+            self.watch.sample()
         if int(dut.o_aw_valid.value):
             assert not (self.quiesce and self.quiesce_since_idle), f"cycle {cycle}: AW while quiesced"
             if aw_ready:
@@ -343,6 +380,43 @@ class Return:
     def __init__(self, ch, size):
         self.ch = ch
         self.size = size
+
+
+class EngineWatch:
+    """Occupancy of the write path and the engine cycles of each write, read inside fol_spill_wr.
+
+    A cycle counts toward the next write to finish while the engine works or
+    a request waits, so a write's cycles include any wait for the staging port
+    or a response slot.
+    """
+
+    PEAKS = ("req_count_r", "hdr_count_r", "trk_count_r", "hdr_trk_count_r")
+
+    def __init__(self, dut):
+        self.wr = dut.u_wr
+        self.peak = dict.fromkeys(self.PEAKS, 0)
+        self.charge = 0
+        self.writes = []
+
+    def sample(self):
+        wr = self.wr
+        for name in self.PEAKS:
+            self.peak[name] = max(self.peak[name], int(getattr(wr, name).value))
+        if int(wr.state_r.value) != 0 or int(wr.req_count_r.value) != 0:
+            self.charge += 1
+        if int(wr.send_done.value):
+            # wr_req_t: ch, is_hdr, aborted, pos (16 bits), sub
+            cur = int(wr.cur_r.value)
+            self.writes.append((cur >> 19, (cur >> 18) & 1, self.charge))
+            self.charge = 0
+
+    def burst_end_cycles(self):
+        """Engine cycles of each last half together with the header that follows it."""
+        cycles = []
+        for (ch, is_hdr, half), (next_ch, next_hdr, header) in zip(self.writes, self.writes[1:]):
+            if ch == next_ch and not is_hdr and next_hdr:
+                cycles.append(half + header)
+        return cycles
 
 
 async def start(dut, seed, **kwargs):
@@ -752,11 +826,64 @@ async def one_edge_reset_at_final_commit(dut):
     assert writes == 0, f"{writes} AW cycles after a reset that fell on the final commit"
 
 
+@cocotb.test()
+async def burst_ends_with_late_responses(dut):
+    """Eight burst ends in consecutive slots, every response 100 cycles after its last beat: no job loses its burst."""
+    bench = await start(dut, 41, ring_size=1, stall=0.0, b_delay=(100, 101))
+    channels = [2, 19, 33, 50, 64, 81, 99, 127]
+    interleave(bench, [bench.burst(ch, (3, 0)) for ch in channels])
+    await bench.run(80000)
+    bench.check_end()
+    got = sorted((b.ch, b.err) for b in bench.accepted)
+    dut._log.info("jobs: %s", got)
+    assert got == [(ch, False) for ch in channels], f"jobs {got}"
+
+
+@cocotb.test()
+async def burst_ends_with_slow_writes(dut):
+    """Eight burst ends in consecutive slots, AW and W each ready in 30% of cycles: no job loses its burst."""
+    bench = await start(dut, 42, ring_size=1, stall=0.7, b_delay=(20, 21))
+    channels = [5, 6, 40, 41, 88, 89, 120, 121]
+    interleave(bench, [bench.burst(ch, (3, 0)) for ch in channels])
+    await bench.run(80000)
+    bench.check_end()
+    got = sorted((b.ch, b.err) for b in bench.accepted)
+    dut._log.info("jobs: %s", got)
+    assert got == [(ch, False) for ch in channels], f"jobs {got}"
+
+
+@cocotb.test()
+async def burst_end_budget(dut):
+    """A burst end in every slot at the slowest memory of the write budget.
+
+    Every write is taken in full n + 3 cycles after its address is first
+    offered, and its response comes 160 cycles after its last beat. Each burst
+    end must then cost the engine at most 20 cycles, one slot, and at most 20
+    writes and 10 headers may await their responses.
+    """
+    bench = await start(dut, 43, ring_size=1, b_delay=(160, 161), late_accept=3)
+    channels = list(range(1, NUM_CH, 4))
+    interleave(bench, [bench.burst(ch, (0, 0)) for ch in channels])
+    bench.watch = EngineWatch(dut)
+    await bench.run(120000)
+    bench.check_end()
+    got = sorted((b.ch, b.err) for b in bench.accepted)
+    assert got == [(ch, False) for ch in channels], f"jobs {got}"
+    cycles = bench.watch.burst_end_cycles()
+    peak = bench.watch.peak
+    dut._log.info("%d burst ends, engine cycles each %d to %d; peaks: %s", len(cycles), min(cycles), max(cycles),
+                  peak)
+    assert len(cycles) == len(channels), f"{len(cycles)} burst ends seen, expected {len(channels)}"
+    assert max(cycles) <= SLOT, f"a burst end took {max(cycles)} engine cycles, more than one slot"
+    assert peak["trk_count_r"] <= 20, f"{peak['trk_count_r']} writes awaited their responses at once"
+    assert peak["hdr_trk_count_r"] <= 10, f"{peak['hdr_trk_count_r']} headers awaited their responses at once"
+
+
 def test_spill():
     root = runner.ROOT / "rtl"
     runner.run(
         toplevel="fol_spill",
-        sources=[root / "fol_pkg.sv", root / "fol_spill_pkg.sv", root / "fol_ram_sp.sv",
+        sources=[root / "fol_pkg.sv", root / "fol_spill_pkg.sv", root / "fol_ram_sp.sv", root / "fol_ram_1r1w.sv",
                  root / "fol_spill_wr.sv", root / "fol_spill_ring.sv", root / "fol_spill.sv"],
         test_module="test_spill",
         test_dir=Path(__file__).parent,
