@@ -17,6 +17,8 @@ module fol_axi_wr_arb
     output logic   [ NUM_SRC-1:0]      o_b_valid,
     input  logic   [ NUM_SRC-1:0]      i_b_ready,
     output logic   [ NUM_SRC-1:0][1:0] o_b_resp,
+    // Start no burst of ID 1 while high
+    input  logic                       i_hold_out,
     // Manager port
     output logic                       o_m_aw_valid,
     input  logic                       i_m_aw_ready,
@@ -43,9 +45,13 @@ module fol_axi_wr_arb
   logic aw_fire;
   logic w_fire;
   logic pick;
+  logic [NUM_SRC-1:0] request;
 
   // Pick the other source first when both request
   assign pick = (i_aw_valid[0] && i_aw_valid[1]) ? !owner_r : i_aw_valid[1];
+
+  // Keep new result bursts back while spill writes have priority
+  assign request = {i_aw_valid[1] && !i_hold_out, i_aw_valid[0]};
 
   // Hold the owner until its address and last beat are sent
   always_comb begin
@@ -54,9 +60,9 @@ module fol_axi_wr_arb
     aw_done_nxt = aw_done_r;
     w_done_nxt  = w_done_r;
     if (!busy_r) begin
-      if (|i_aw_valid) begin
+      if (|request) begin
         busy_nxt    = 1'b1;
-        owner_nxt   = pick;
+        owner_nxt   = pick && !i_hold_out;
         aw_done_nxt = 1'b0;
         w_done_nxt  = 1'b0;
       end
@@ -129,6 +135,11 @@ module fol_axi_wr_arb
       o_m_w
   ))
   else $error("fol_axi_wr_arb: W dropped or changed while stalled");
+
+  a_hold_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !busy_r && i_hold_out |=> !busy_r || owner_r == AXI_ID_SPILL[0])
+  else $error("fol_axi_wr_arb: result burst started while held");
 
   a_b_id_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

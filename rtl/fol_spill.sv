@@ -18,6 +18,7 @@ module fol_spill
     output logic                  o_w_valid,
     input  logic                  i_w_ready,
     output axi_w_t                o_w,
+    output logic                  o_wr_priority,
     input  logic                  i_b_valid,
     output logic                  o_b_ready,
     // Bit 1 alone marks SLVERR and DECERR
@@ -481,6 +482,7 @@ module fol_spill
       .o_w_valid    (o_w_valid),
       .i_w_ready    (i_w_ready),
       .o_w          (o_w),
+      .o_wr_priority(o_wr_priority),
       .i_b_valid    (i_b_valid),
       .o_b_ready    (o_b_ready),
       .i_b_err      (i_b_resp[1]),

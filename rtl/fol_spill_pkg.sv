@@ -13,6 +13,8 @@ package fol_spill_pkg;
   localparam int HDR_DEPTH = 8;
   localparam int TRK_DEPTH = 24;
   localparam int HDR_TRK_DEPTH = 10;
+  // Queued or engine writes at which result writes of fol_out wait
+  localparam int PRIORITY_REQS = 4;
   localparam int HDR_BODY_W = 224;
   localparam int RING_PAGE_UNITS_LOG2 = 7;
 

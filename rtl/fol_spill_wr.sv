@@ -37,6 +37,7 @@ module fol_spill_wr
     output logic                        o_w_valid,
     input  logic                        i_w_ready,
     output axi_w_t                      o_w,
+    output logic                        o_wr_priority,
     input  logic                        i_b_valid,
     output logic                        o_b_ready,
     input  logic                        i_b_err,
@@ -115,6 +116,7 @@ module fol_spill_wr
   logic                           w_fire;
   logic                           w_last;
   logic                           start;
+  logic       [      REQ_PTR_W:0] eng_reqs;
   hdr_buf_t                       hdr_cur_r;
   logic       [            255:0] hdr_image;
   // Only the sequence number is read back from the buffered header
@@ -169,6 +171,11 @@ module fol_spill_wr
   assign o_stage_rd = start && !req_head.is_hdr;
   assign o_stage_addr = {req_head.ch, req_head.sub};
   assign hdr_rd = start && req_head.is_hdr;
+
+  // Claim the write port while four or more writes wait. Not under quiesce,
+  // because the queue is then frozen and fol_out must be able to finish.
+  assign eng_reqs = req_count_r + (REQ_PTR_W + 1)'(state_r != ENG_IDLE);
+  assign o_wr_priority = !i_quiesce && (eng_reqs >= (REQ_PTR_W + 1)'(PRIORITY_REQS));
 
   // Maintain the write queue
   always_ff @(posedge i_clk) begin

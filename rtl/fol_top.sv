@@ -137,6 +137,7 @@ module fol_top
   axi_a_t                             m_ar;
   axi_r_t                             m_r;
   logic                               arb_idle;
+  logic                               spill_priority;
 
   // Jobs
   logic                               job_valid;
@@ -396,6 +397,7 @@ module fol_top
       .o_w_valid        (wr_w_valid[0]),
       .i_w_ready        (wr_w_ready[0]),
       .o_w              (wr_w[0]),
+      .o_wr_priority    (spill_priority),
       .i_b_valid        (wr_b_valid[0]),
       .o_b_ready        (wr_b_ready[0]),
       .i_b_resp         (wr_b_resp[0]),
@@ -556,6 +558,7 @@ module fol_top
       .o_b_valid   (wr_b_valid),
       .i_b_ready   (wr_b_ready),
       .o_b_resp    (wr_b_resp),
+      .i_hold_out  (spill_priority),
       .o_m_aw_valid(o_m_axi_awvalid),
       .i_m_aw_ready(i_m_axi_awready),
       .o_m_aw      (m_aw),
