@@ -1542,6 +1542,11 @@ push holds the read of the next head entry off for one cycle.
      - single
      - 128 × 80
      - 10,240
+   * - Header buffers
+     - fol_spill
+     - 1R1W
+     - 8 × 231
+     - 1,848
    * - Job queue
      - fol_jobq
      - single
@@ -1581,7 +1586,7 @@ push holds the read of the next head entry off for one cycle.
      -
      -
      -
-     - 157,888
+     - 159,736
 
 Read timing
 ~~~~~~~~~~~

@@ -30,7 +30,7 @@ with the ASAP7 platform, named by ``FLOW_HOME``.
 The two builds are synthesized side by side. Each takes 15 to 30 minutes,
 depending on the load of the machine, and about 1.1 GB on one core, most of
 it in ABC technology mapping. The whole design is synthesized in one run,
-because at about 263,000 cells it is still quick enough. The timing report
+because at about 275,000 cells it is still quick enough. The timing report
 runs OpenROAD on ``NUM_CORES`` threads, every core by default, so pass
 ``NUM_CORES=1`` to keep the whole target on two cores. Every file below is
 written to ``build/synth/``.
@@ -213,6 +213,13 @@ default and the lean build have the same RAMs.
      - 10,240
      - 8 × fakeram_64x20
      - 10,240
+   * - fol_spill
+     - ``u_wr.u_hdr_ram`` header buffers
+     - 1R1W
+     - 8 × 231
+     - 1,848
+     - flops
+     - 1,848
    * - fol_jobq
      - ``g_bank[0].u_bank_ram`` working bank
      - single
@@ -273,13 +280,13 @@ default and the lean build have the same RAMs.
      -
      -
      -
-     - 157,888
+     - 159,736
      -
-     - 164,382
+     - 166,230
 
-The logical total is 157,888 bits, within the 160,000-bit budget, and no flop
+The logical total is 159,736 bits, within the 160,000-bit budget, and no flop
 array of 512 bits or more sits outside the wrappers. After rounding to the
-macro shapes, 159,936 bits are in macros, also within 160,000, and 4,446 bits
+macro shapes, 159,936 bits are in macros, also within 160,000, and 6,294 bits
 stay in flops. The budget is judged at the logical size. The macro figure is
 reported against the same limit but not judged, and the flop arrays are not
 SRAM.
@@ -302,8 +309,8 @@ Three RAMs round up:
 The job queue fits two ``fakeram_64x20`` with no spare bit, and the macros
 take far less area than 2,560 flops. The other arrays stay in flops because
 no shape takes them within the 64 macro bits that are left: the check map
-would need two ``fakeregfile_32x46`` (2,944 bits), and the decision bank and
-each input buffer one (1,472 bits).
+would need two ``fakeregfile_32x46`` (2,944 bits), the header buffers six
+(8,832 bits), and the decision bank and each input buffer one (1,472 bits).
 
 The working banks and the job queue were one-read one-write RAMs, the banks
 on five ``fakeregfile_64x64`` each and the queue in flops, and the extrinsic
@@ -358,11 +365,11 @@ own footprint and is the same in both builds.
      - 13,776
      - 1,620.5
    * - fol_spill
-     - 24,451
-     - 3,123.9
+     - 35,421
+     - 4,726.5
      - 1,530.0
-     - 24,446
-     - 3,124.9
+     - 35,562
+     - 4,739.3
    * - fol_jobq
      - 11,259
      - 1,522.5
@@ -394,11 +401,11 @@ own footprint and is the same in both builds.
      - 33,127
      - 4,221.0
    * - fol_axi_wr_arb
-     - 318
-     - 28.6
+     - 322
+     - 28.8
      - 0
-     - 318
-     - 28.6
+     - 322
+     - 28.8
    * - fol_top glue
      - 33
      - 2.6
@@ -406,18 +413,25 @@ own footprint and is the same in both builds.
      - 33
      - 2.6
    * - Total
-     - 264,113
-     - 33,284.6
+     - 275,087
+     - 34,887.4
      - 11,183.2
-     - 238,590
-     - 30,119.9
+     - 249,710
+     - 31,734.5
 
 The lean build leaves out ``fol_fade`` and the max* table, which saves
-3,164.7 µm² of standard cells. Of that, 1,428 cells (162.9 µm²) are the
-max* table in fol_siso. fol_spill, fol_jobq and fol_regs differ by 5, 54
+3,152.9 µm² of standard cells. Of that, 1,428 cells (162.9 µm²) are the
+max* table in fol_siso. fol_spill, fol_jobq and fol_regs differ by 141, 54
 and 188 cells between the builds although their RTL is the same in both,
 which is within the spread between runs of the flow (see Area before and
 after the area review).
+
+The fol_spill and fol_axi_wr_arb rows and the totals are from a later run of
+``make synth``, made after the spill write path was resized to eight header
+buffers, two response trackers and the write priority. The header buffers in
+flops and the trackers add about 1,600 µm² to fol_spill. In that run every
+other unit repeated the figures above, except fol_sync and fol_siso, which
+moved by less than 1% of their area.
 
 Setup timing at 320 MHz
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -461,10 +475,10 @@ unit.
      - ``u_ingress/u_fifo/slots_r[8][30]``
      - 1,653.5
    * - fol_spill
-     - 1,994.3
+     - 1,926.8
      - ``i_m_axi_awready``
-     - ``u_spill/u_wr/trk_r[135]``
-     - 1,994.8
+     - ``u_spill/u_wr/hdr_trk_r[435]``
+     - 1,925.5
    * - fol_jobq
      - 1,452.6
      - ``i_m_axi_rvalid``
@@ -491,10 +505,10 @@ unit.
      - ``u_regs/u_prof/o_hold_cnt[71]``
      - 1,358.8
    * - fol_axi_wr_arb
-     - 2,190.4
+     - 2,200.7
      - ``i_m_axi_wready``
      - ``u_wr_arb/busy_r``
-     - 2,190.4
+     - 2,200.7
    * - Output ports
      - 1,479.4
      - ``i_m_axi_bid[0]``
@@ -512,6 +526,14 @@ starts in the slot input of fol_acq, because the profile hold counts
 follow the front-end tokens. The worst ``fol_ilv`` path runs from the
 half-iteration flag through the read address and the row divider of the
 extrinsic store into the read register of its flop tail.
+
+The fol_spill and fol_axi_wr_arb rows are from the later run named under
+Standard-cell area. In that run fol_sync had 1,358.2 ps of slack in the
+default build and fol_siso 1,114.2 ps in the default and 1,352.9 ps in the
+lean build. The worst fol_spill path still runs from ``i_m_axi_awready``
+into the push of a write awaiting response, now the header tracker. The
+busy lookup of fol_spill (16 queued requests, the engine and 24 writes) is
+registered, and its path into that register has 2,475.6 ps of slack.
 
 Area before and after the area review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -844,9 +866,11 @@ fol_spill
    No cut was made. The unit holds the front-end token for one slot (704
    flops, the 512-bit context record included), because fol_ingress
    writes the record back in the slot after fol_spill. It also holds the
-   profile fields of the burst, two header buffers (2 × 231 bits), the
-   16-entry write queue and the 8-entry response tracker, and the spill
-   error flag of every channel (128 bits). The staging and ring-state RAMs
+   profile fields of the burst, the 16-entry write queue, the eight header
+   buffers (8 × 231 bits, in flops inside their RAM wrapper), the write
+   engine's copy of the header it sends, the two response trackers (24
+   writes, and 10 headers with their job fields), and the spill error flag
+   of every channel (128 bits). The staging and ring-state RAMs
    are macros with no spare bit.
 
 fol_ilv

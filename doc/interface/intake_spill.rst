@@ -576,3 +576,7 @@ Storage
      - 128 × 80
      - W, U, size of the burst being stored, pending slot (position, size,
        sequence, err, aborted)
+   * - Header buffers (fol_spill)
+     - 8 × 231
+     - one header waiting to be written, its first 224 bits and the burst
+       size
