@@ -699,6 +699,9 @@ read internal state of fol_spill, fol_spill_wr and fol_jobq.
    * - ``c_reset_job_awaiting_response``
      - fol_spill_wr
      - a channel is reset while its header write waits for the response
+   * - ``c_header_buffers_three``
+     - fol_spill_wr
+     - three or more header buffers hold a header at once
    * - ``c_reset_job_pending``
      - fol_spill
      - a channel is reset while its job waits in the pending slot
