@@ -892,6 +892,19 @@ build only.
        job complete as ABORTED, ``CNT_ABORTED`` counts six, nothing is
        dropped, and the channel's next burst is stored after the last
        aborted reservation.
+   * - ``test_burst_ends.py``
+       ``late_responses``
+     - One K = 64 burst at Es/N0 30 dB on each of eight channels, timed so
+       that the last symbols reach fol_spill in eight consecutive slots.
+       AWREADY and WREADY are high in every cycle, and every write response
+       comes 100 cycles after the last data beat of its write, which the
+       test checks at the ports. Every burst must decode with status OK,
+       bit-exact against the model, and ``CNT_SPILL_ERR`` must read 0.
+   * - ``test_burst_ends.py``
+       ``slow_handshakes``
+     - The same bursts with AWREADY and WREADY each high in 30 % of the
+       cycles at random and every write response 20 cycles after the last
+       data beat. Reads run without stalls.
    * - ``test_reprofile.py``
        ``reprofile_at_burst_end``
      - Commits timed so that the flip of the current copy falls one cycle

@@ -18,7 +18,7 @@ HALVES = -(-PROFILE.num_syms // 16)
 class Stream:
     """One channel's bursts, each after a given number of noise samples, and the model's view of them."""
 
-    def __init__(self, ch, seed, delays, profile=PROFILE):
+    def __init__(self, ch, seed, delays, profile=PROFILE, esn0_db=ESN0_DB):
         self.ch = ch
         self.profile = profile
         rng = np.random.default_rng(seed)
@@ -28,7 +28,7 @@ class Stream:
             bits = rng.integers(0, 2, profile.k)
             bst = burst.build_burst(bits, profile)
             impairments = channel.random_impairments(rng, max_freq=MAX_FREQ, delay_range=(delay, delay),
-                                                     esn0_db=ESN0_DB)
+                                                     esn0_db=esn0_db)
             length = int(np.ceil(impairments.delay)) + 2 * len(bst.alpha) + 8
             re_samples, im_samples = channel.received_iq(bst, length, impairments, rng, LEVEL)
             re_parts.append(re_samples)
@@ -64,8 +64,8 @@ class Stream:
         return jobs
 
 
-async def start_block(dut, seed, channels, frame, layout=None, packed=False):
-    env = Env(dut, seed, layout=layout, frame_cycles=frame, packed=packed)
+async def start_block(dut, seed, channels, frame, layout=None, packed=False, step=None):
+    env = Env(dut, seed, layout=layout, frame_cycles=frame, packed=packed, sample_step=step)
     await env.reset()
     await env.wait_ready()
     cfg = front_end_config(fade_en=FADE_EN)

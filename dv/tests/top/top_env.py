@@ -27,6 +27,9 @@ PAYLOAD_FILL = 0xA5
 RESP_SLVERR = 2
 RESP_DECERR = 3
 
+# Soonest write response after the address handshake, in the model's fixed latency mode
+RESPONSE_AFTER_ADDRESS = 2
+
 # Start of an error that the model's own outcome gives, not the design
 STIMULUS = "stimulus: "
 ModelOutcomeMiss = runner.ModelOutcomeMiss
@@ -71,13 +74,16 @@ class ChannelizerSource:
     100 kS/s per channel against a 320 MHz clock. A shorter frame runs the
     active channels faster than real time. It must stay well above the
     front end's pipeline residency per channel (six stages of 20 cycles),
-    otherwise the intake holds samples back and counts overflows.
+    otherwise the intake holds samples back and counts overflows. A packed
+    frame spreads the active channels evenly over the frame, or step_cycles
+    apart from its start when that is given.
     """
 
-    def __init__(self, dut, frame_cycles=NUM_CH * SAMPLE_CYCLES, packed=False):
+    def __init__(self, dut, frame_cycles=NUM_CH * SAMPLE_CYCLES, packed=False, step_cycles=None):
         self.dut = dut
         self.frame_cycles = frame_cycles
         self.packed = packed
+        self.step_cycles = step_cycles
         self.queues = {}
         self.sent = {}
         self.stall_cycles = 0
@@ -113,7 +119,7 @@ class ChannelizerSource:
     def _slots(self):
         channels = sorted(self.queues)
         if self.packed:
-            step = self.frame_cycles // max(1, len(channels))
+            step = self.step_cycles or self.frame_cycles // max(1, len(channels))
             return [(ch, index * step) for index, ch in enumerate(channels)]
         return [(ch, ch * self.frame_cycles // NUM_CH) for ch in channels]
 
@@ -222,10 +228,13 @@ class ApbDriver:
 
 
 class MemoryModel:
-    """AXI memory with random stalls and injected SLVERR responses."""
+    """AXI memory with random stalls, a fixed write response latency and injected SLVERR responses."""
+
+    CHANNELS = ("aw", "w", "b", "ar", "r")
 
     def __init__(self, dut, size=MEM_SIZE, follow_reset=True):
         self.dut = dut
+        self.follow_reset = follow_reset
         bus = AxiBus.from_prefix(dut, "m_axi")
         self.ram = AxiRam(bus, dut.clk, dut.rst_n if follow_reset else None, reset_active_level=False, size=size)
         for interface in (self.ram.write_if, self.ram.read_if):
@@ -270,7 +279,18 @@ class MemoryModel:
 
         self.ram.write_if._write = write_hook
         self.ram.read_if._read = read_hook
-        self._answer_decerr(self.ram.write_if.b_channel, "b", "bresp")
+
+        # Hold write responses below the DECERR rewrite, which must see each response when the RAM sends it
+        self.response_latency = None
+        self._addresses = deque()
+        self._last_beats = deque()
+        self._responses = deque()
+        self._response_added = Event()
+        self._release_task = None
+        b_channel = self.ram.write_if.b_channel
+        self._send_response_now = b_channel.send
+        b_channel.send = self._send_response
+        self._answer_decerr(b_channel, "b", "bresp")
         self._answer_decerr(self.ram.read_if.r_channel, "r", "rresp")
 
     def _answer_decerr(self, channel, key, field):
@@ -299,21 +319,93 @@ class MemoryModel:
     def write(self, address, data):
         self.ram.write(address % self.ram.size, bytes(data))
 
-    def set_backpressure(self, seed, ready_probability=0.6):
-        """Stall every channel of the memory model at random."""
+    def set_backpressure(self, seed, ready_probability=0.6, channels=CHANNELS):
+        """Stall the named channels of the memory model at random (all by default)."""
         def pattern(rng):
             while True:
                 yield rng.random() > ready_probability
 
-        channels = [
+        ports = [
             self.ram.write_if.aw_channel,
             self.ram.write_if.w_channel,
             self.ram.write_if.b_channel,
             self.ram.read_if.ar_channel,
             self.ram.read_if.r_channel,
         ]
-        for index, channel in enumerate(channels):
-            channel.set_pause_generator(pattern(random.Random(seed * 16 + index)))
+        for index, (name, channel) in enumerate(zip(self.CHANNELS, ports)):
+            if name in channels:
+                channel.set_pause_generator(pattern(random.Random(seed * 16 + index)))
+
+    def set_response_latency(self, cycles):
+        """Offer each write response exactly `cycles` cycles after the last data beat of its write.
+
+        A response whose address is taken late comes two cycles after the
+        address handshake instead, the soonest the model can answer it.
+        Responses keep the order of the writes, and one that finds the
+        previous response still waiting for BREADY follows it in the next
+        cycle. Write addresses and data are taken as before while responses
+        wait. Set it before the first write.
+        """
+        self.response_latency = cycles
+        if self._release_task is None:
+            dut = self.dut
+            cocotb.start_soon(self._watch_writes(dut.m_axi_awvalid, dut.m_axi_awready, None, self._addresses))
+            cocotb.start_soon(self._watch_writes(dut.m_axi_wvalid, dut.m_axi_wready, dut.m_axi_wlast,
+                                                 self._last_beats))
+            if self.follow_reset:
+                cocotb.start_soon(self._forget_writes())
+            self._release_task = cocotb.start_soon(self._release_responses())
+
+    async def _watch_writes(self, valid, ready, last, cycles):
+        """Record the cycle of every handshake, or of every last beat when `last` is given."""
+        dut = self.dut
+        while True:
+            if valid.value != 1:
+                await RisingEdge(valid)
+            await ReadOnly()
+            if valid.value == 1 and ready.value == 1:
+                if dut.rst_n.value == 1 and (last is None or last.value == 1):
+                    cycles.append(now_cycles())
+            elif valid.value == 1:
+                await request_change((valid, ready, dut.rst_n))
+                continue
+            await RisingEdge(dut.clk)
+
+    async def _forget_writes(self):
+        """Drop the responses of writes that a reset abandoned."""
+        while True:
+            await FallingEdge(self.dut.rst_n)
+            for queue in (self._addresses, self._last_beats, self._responses):
+                queue.clear()
+
+    async def _send_response(self, transaction):
+        if self.response_latency is None:
+            await self._send_response_now(transaction)
+            return
+        if not self._addresses or not self._last_beats:
+            self.failures.append("write response with no address or last data beat seen on the port")
+            await self._send_response_now(transaction)
+            return
+        last, address = self._last_beats.popleft(), self._addresses.popleft()
+        due = max(last + self.response_latency, address + RESPONSE_AFTER_ADDRESS)
+        self._responses.append((due, transaction))
+        self._response_added.set()
+
+    async def _release_responses(self):
+        while True:
+            while not self._responses:
+                self._response_added.clear()
+                await self._response_added.wait()
+            due, transaction = self._responses[0]
+
+            # Queue the response half a cycle before the edge at which the source drives BVALID
+            wait_ns = cycles_ns(due - 1) + CLK_PERIOD_NS // 2 - int(get_sim_time("ns"))
+            if wait_ns > 0:
+                await Timer(wait_ns, "ns")
+            if not self._responses or self._responses[0][1] is not transaction:
+                continue
+            self._responses.popleft()
+            await self._send_response_now(transaction)
 
     def clear_backpressure(self):
         """Stop every stall of the memory model."""
@@ -397,7 +489,8 @@ class AxiPortMonitor:
 
     It fails the test when a write response or a read beat arrives that no
     request is waiting for, and when a ready or valid of the manager is high
-    while i_rst_n is low. Listeners see each handshake as it happens. Each
+    while i_rst_n is low. Listeners see each handshake as it happens, and
+    offer listeners the first cycle of each transfer with its valid high. Each
     channel is sampled only while its valid is high and, while a request
     waits, only when it changes. The reset checks run only while i_rst_n is
     low, to keep long tests fast.
@@ -408,6 +501,7 @@ class AxiPortMonitor:
     def __init__(self, env):
         self.env = env
         self.listeners = {name: [] for name in self.CHANNELS}
+        self.offer_listeners = {name: [] for name in self.CHANNELS}
         self.clear()
         dut = env.dut
         for name in self.CHANNELS:
@@ -424,16 +518,29 @@ class AxiPortMonitor:
 
     async def _watch(self, name, valid, ready):
         dut = self.env.dut
+        waiting = False
         while True:
             if valid.value != 1:
+                waiting = False
                 await RisingEdge(valid)
             await ReadOnly()
+            if valid.value == 1 and dut.rst_n.value == 1 and not waiting:
+                for listener in self.offer_listeners[name]:
+                    self._call(name, listener)
             if valid.value == 1 and ready.value == 1 and dut.rst_n.value == 1:
+                waiting = False
                 self._handshake(name)
             elif valid.value == 1:
+                waiting = True
                 await request_change((valid, ready, dut.rst_n))
                 continue
             await RisingEdge(dut.clk)
+
+    def _call(self, name, listener, *info):
+        try:
+            listener(*info)
+        except Exception as exc:
+            self.env.error(f"{name} listener failed: {type(exc).__name__}: {exc}")
 
     def _handshake(self, name):
         dut = self.env.dut
@@ -454,10 +561,7 @@ class AxiPortMonitor:
         else:
             info = (int(dut.m_axi_wlast.value),)
         for listener in self.listeners[name]:
-            try:
-                listener(*info)
-            except Exception as exc:
-                self.env.error(f"{name} listener failed: {type(exc).__name__}: {exc}")
+            self._call(name, listener, *info)
 
     async def _watch_reset(self):
         dut = self.env.dut
@@ -478,6 +582,73 @@ class AxiPortMonitor:
                         self.env.error(f"{signal._name} is {signal.value} while i_rst_n is low")
                 await RisingEdge(dut.clk)
             await RisingEdge(dut.clk)
+
+
+class ResponseTimer:
+    """Times every write response at the ports against the last data beat of its write.
+
+    Write data follows the order of the write addresses and responses come
+    back in that order, so the n-th response answers the n-th address and
+    the n-th last beat. The timer also counts the cycles that write
+    addresses and data beats wait for their ready.
+    """
+
+    def __init__(self, monitor):
+        self.addresses = deque()
+        self.last_beats = deque()
+        self.offered = deque()
+        self.responses = []
+        self.waits = {"aw": 0, "w": 0}
+        self.transfers = {"aw": 0, "w": 0}
+        self._offer_cycle = {}
+        monitor.listeners["aw"].append(lambda address, beats: self.addresses.append(now_cycles()))
+        monitor.listeners["w"].append(self._on_beat)
+        monitor.offer_listeners["b"].append(self._on_response_offer)
+        monitor.listeners["b"].append(self._on_response)
+        for name in self.waits:
+            monitor.offer_listeners[name].append(lambda name=name: self._on_offer(name))
+            monitor.listeners[name].append(lambda *info, name=name: self._on_transfer(name))
+
+    def _on_offer(self, name):
+        self._offer_cycle[name] = now_cycles()
+
+    def _on_transfer(self, name):
+        self.transfers[name] += 1
+        self.waits[name] += now_cycles() - self._offer_cycle[name]
+
+    def _on_beat(self, last):
+        if last:
+            self.last_beats.append(now_cycles())
+
+    def _on_response_offer(self):
+        if not self.addresses or not self.last_beats:
+            raise AssertionError("write response offered before its write was complete")
+        self.offered.append((self.addresses.popleft(), self.last_beats.popleft(), now_cycles()))
+
+    def _on_response(self, bid, bresp):
+        self.responses.append(self.offered.popleft() + (now_cycles(),))
+
+    def latencies(self):
+        """Cycles from each write's last data beat to the first cycle of its response."""
+        return [offered - last for _, last, offered, _ in self.responses]
+
+    def late_addresses(self, latency):
+        """Writes whose address handshake came too late for a response `latency` cycles after the last beat."""
+        return sum(address + RESPONSE_AFTER_ADDRESS > last + latency for address, last, _, _ in self.responses)
+
+    def mismatches(self, latency):
+        """Responses offered at another cycle than MemoryModel.set_response_latency(latency) gives."""
+        wrong = []
+        previous = None
+        for index, (address, last, offered, taken) in enumerate(self.responses):
+            want = max(last + latency, address + RESPONSE_AFTER_ADDRESS)
+            if previous is not None:
+                want = max(want, previous + 1)
+            if offered != want:
+                wrong.append(f"response {index}: address in cycle {address}, last beat in cycle {last}, "
+                             f"offered in cycle {offered}, expected {want}")
+            previous = taken
+        return wrong
 
 
 def spilled_symbols(profile):
@@ -793,7 +964,7 @@ class Env:
     """Clock, reset, bus models, register helper and scoreboard of one test."""
 
     def __init__(self, dut, seed, layout=None, maxstar=None, frame_cycles=NUM_CH * SAMPLE_CYCLES,
-                 packed=False, follow_reset=True):
+                 packed=False, follow_reset=True, sample_step=None):
         self.dut = dut
         self.seed = seed
         self.log = logging.getLogger("cocotb.env")
@@ -808,7 +979,7 @@ class Env:
 
         cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_NS, unit="ns").start())
         dut.rst_n.value = 0
-        self.source = ChannelizerSource(dut, frame_cycles, packed)
+        self.source = ChannelizerSource(dut, frame_cycles, packed, sample_step)
         self.mem = MemoryModel(dut, follow_reset=follow_reset)
         self.apb = ApbDriver(dut)
         self.regs = None

@@ -157,7 +157,8 @@ bursts at a symbol-clock offset of ±100 ppm, alone and at the frequency
 edges, `test_ports.py` for every bit of the bus ports,
 `test_regmap.py` for the register header against the specification's tables,
 `test_rings.py` for full rings, busy channels and channel resets in the spill
-and the queue, `test_reprofile.py` for a commit on the cycle a burst ends,
+and the queue, `test_burst_ends.py` for burst ends that arrive faster than the
+write responses, `test_reprofile.py` for a commit on the cycle a burst ends,
 `test_acquisition.py` for bursts at the operating point, alone and behind a
 strong burst, bursts at the range edges one minimum guard behind a received
 or a refused burst, preamble-like noise, decoy preambles and foreign leads,
