@@ -905,6 +905,22 @@ build only.
      - The same bursts with AWREADY and WREADY each high in 30 % of the
        cycles at random and every write response 20 cycles after the last
        data beat. Reads run without stalls.
+   * - ``test_burst_ends.py``
+       ``beside_results``
+     - The same bursts while the result writer sends a run of ABORTED
+       completions. Six more channels (120 to 125) each end one burst
+       about 40 samples earlier, with the read address channel held so
+       that their jobs stay queued. The six channels are reset with one
+       ``CH_RESET`` write, and the reads run again two samples before the
+       last symbols of the eight bursts. The memory takes every write at the
+       edge of the write path's bound, the address in the fourth cycle of
+       its offer and the last of n beats n + 3 cycles after the first offer,
+       and answers 160 cycles after the last data beat. The test checks both
+       at the ports, counts the result writes (AWID 1) taken between the
+       first last half and the last header response of the eight bursts and
+       needs at least one. The eight bursts must decode with status OK,
+       bit-exact, the six jobs complete once as ABORTED, and
+       ``CNT_SPILL_ERR`` must read 0.
    * - ``test_reprofile.py``
        ``reprofile_at_burst_end``
      - Commits timed so that the flip of the current copy falls one cycle

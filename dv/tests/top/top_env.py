@@ -414,6 +414,95 @@ class MemoryModel:
             channel.set_pause_generator(None)
             channel.pause = False
 
+    def set_edge_stalls(self, address_wait=3):
+        """Take every write as late as a bound of n + address_wait cycles for n beats allows.
+
+        AWREADY is low in the first address_wait cycles in which each address
+        is offered and high in the next. WREADY is high from the cycle after
+        that for the write's data, so the last of n beats is taken n +
+        address_wait cycles after the address was first offered when the
+        manager sends its beats without a gap. Data offered ahead of its
+        address waits the same way. The pattern replaces the ready logic of
+        the RAM model's AW and W sinks for the rest of the test, including
+        any stall set by set_backpressure.
+        """
+        async def parked():
+            await Event().wait()
+
+        for channel in (self.ram.write_if.aw_channel, self.ram.write_if.w_channel):
+            channel.set_pause_generator(None)
+            if channel._run_cr is not None:
+                channel._run_cr.kill()
+                channel._run_cr = None
+
+            # A reset restarts the sink's own loop, so park it for good
+            channel._run = parked
+        cocotb.start_soon(self._run_edge_stalls(address_wait))
+
+    async def _run_edge_stalls(self, address_wait):
+        dut = self.dut
+        aw_sink = self.ram.write_if.aw_channel
+        w_sink = self.ram.write_if.w_channel
+        aw_ready = w_ready = 0
+        offered = None
+        data_from = deque()
+        dut.m_axi_awready.value = 0
+        dut.m_axi_wready.value = 0
+        while True:
+            await ReadOnly()
+            cycle = now_cycles()
+
+            # Hold both readies low through a reset
+            if self.follow_reset and dut.rst_n.value != 1:
+                offered = None
+                data_from.clear()
+                await RisingEdge(dut.clk)
+                aw_ready = w_ready = 0
+                dut.m_axi_awready.value = 0
+                dut.m_axi_wready.value = 0
+                if dut.rst_n.value != 1:
+                    await RisingEdge(dut.rst_n)
+                continue
+
+            # Sample the transfers of this cycle
+            taken = []
+            aw_valid = dut.m_axi_awvalid.value == 1
+            if aw_valid and aw_ready:
+                taken.append((aw_sink, self._sample(aw_sink)))
+                offered = None
+            elif aw_valid and offered is None:
+                offered = cycle
+                data_from.append(cycle + address_wait + 1)
+            if dut.m_axi_wvalid.value == 1 and w_ready:
+                if dut.m_axi_wlast.value == 1 and data_from:
+                    data_from.popleft()
+                taken.append((w_sink, self._sample(w_sink)))
+
+            # Sleep until the next address while nothing is due
+            if offered is None and not data_from and not aw_ready and not w_ready:
+                await First(RisingEdge(dut.m_axi_awvalid), FallingEdge(dut.rst_n))
+                continue
+
+            # Drive the readies of the next cycle
+            next_aw = int(offered is not None and cycle + 1 >= offered + address_wait)
+            next_w = int(bool(data_from) and cycle + 1 >= data_from[0])
+            await RisingEdge(dut.clk)
+            if next_aw != aw_ready:
+                dut.m_axi_awready.value = aw_ready = next_aw
+            if next_w != w_ready:
+                dut.m_axi_wready.value = w_ready = next_w
+
+            # Hand the transfers to the RAM model only now, because its listeners may drive signals
+            for sink, transaction in taken:
+                sink.queue.put_nowait(transaction)
+                sink.active_event.set()
+
+    @staticmethod
+    def _sample(sink):
+        transaction = sink._transaction_obj()
+        sink.bus.sample(transaction)
+        return transaction
+
 
 async def request_change(signals):
     """Wait until one of a waiting request's signals changes.
@@ -590,18 +679,22 @@ class ResponseTimer:
     Write data follows the order of the write addresses and responses come
     back in that order, so the n-th response answers the n-th address and
     the n-th last beat. The timer also counts the cycles that write
-    addresses and data beats wait for their ready.
+    addresses and data beats wait for their ready, and keeps the ID, address,
+    length and first offer of every write.
     """
 
     def __init__(self, monitor):
+        self.dut = monitor.env.dut
         self.addresses = deque()
         self.last_beats = deque()
         self.offered = deque()
         self.responses = []
+        self.writes = []
+        self.last_beat_cycles = []
         self.waits = {"aw": 0, "w": 0}
         self.transfers = {"aw": 0, "w": 0}
         self._offer_cycle = {}
-        monitor.listeners["aw"].append(lambda address, beats: self.addresses.append(now_cycles()))
+        monitor.listeners["aw"].append(self._on_address)
         monitor.listeners["w"].append(self._on_beat)
         monitor.offer_listeners["b"].append(self._on_response_offer)
         monitor.listeners["b"].append(self._on_response)
@@ -616,9 +709,15 @@ class ResponseTimer:
         self.transfers[name] += 1
         self.waits[name] += now_cycles() - self._offer_cycle[name]
 
+    def _on_address(self, address, beats):
+        self.addresses.append(now_cycles())
+        self.writes.append({"id": int(self.dut.m_axi_awid.value), "address": address, "beats": beats,
+                            "offered": self._offer_cycle["aw"], "accepted": now_cycles()})
+
     def _on_beat(self, last):
         if last:
             self.last_beats.append(now_cycles())
+            self.last_beat_cycles.append((self._offer_cycle["w"], now_cycles()))
 
     def _on_response_offer(self):
         if not self.addresses or not self.last_beats:
@@ -635,6 +734,36 @@ class ResponseTimer:
     def late_addresses(self, latency):
         """Writes whose address handshake came too late for a response `latency` cycles after the last beat."""
         return sum(address + RESPONSE_AFTER_ADDRESS > last + latency for address, last, _, _ in self.responses)
+
+    def acceptance_mismatches(self, address_wait):
+        """Writes not taken exactly as MemoryModel.set_edge_stalls(address_wait) gives.
+
+        Each address must be taken address_wait cycles after it was first
+        offered. The last of its n beats must be taken n + address_wait
+        cycles after that offer, the latest that a bound of n + address_wait
+        cycles allows, or in the first cycle it is offered when the manager
+        offers it later than that.
+        """
+        wrong = []
+        if len(self.last_beat_cycles) != len(self.writes):
+            wrong.append(f"{len(self.writes)} write addresses and {len(self.last_beat_cycles)} last data beats")
+        for index, (write, (beat_offered, last)) in enumerate(zip(self.writes, self.last_beat_cycles)):
+            edge = write["offered"] + write["beats"] + address_wait
+            if write["accepted"] - write["offered"] != address_wait or last != max(edge, beat_offered):
+                wrong.append(f"write {index} (ID {write['id']}, {write['address']:#x}, {write['beats']} beats) "
+                             f"offered in cycle {write['offered']}: address taken in cycle {write['accepted']}, "
+                             f"last beat offered in cycle {beat_offered} and taken in cycle {last}, expected "
+                             f"{write['offered'] + address_wait} and {max(edge, beat_offered)}")
+        return wrong
+
+    def late_data(self, address_wait):
+        """Writes whose last beat the manager offered after the edge of the bound, as (ID, address, cycles late)."""
+        late = []
+        for write, (beat_offered, _) in zip(self.writes, self.last_beat_cycles):
+            over = beat_offered - (write["offered"] + write["beats"] + address_wait)
+            if over > 0:
+                late.append((write["id"], write["address"], over))
+        return late
 
     def mismatches(self, latency):
         """Responses offered at another cycle than MemoryModel.set_response_latency(latency) gives."""
