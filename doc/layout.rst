@@ -232,21 +232,21 @@ an input may spend about 890 ps before the macro setup time.
 Results
 -------
 
-``fol_out`` is laid out with the budget above (minimum port delays of
-±155 ps and a hold margin of 20 ps) and passes ``make pnr`` and
-``make pnr-gate``. ``fol_ilv`` and ``fol_jobq`` pass both targets with the
-earlier minimum port delays of ±62.5 ps. ``fol_spill`` was measured with
-minimum port delays of ±205 ps and no hold margin, and misses hold at BC on
-203 outputs (section Units without a finished layout). ``fol_jobq`` used the
-sources of ``fol_jobq`` and its RAM wrappers as they are now, with the
-package ``fol_pkg`` from before the two-stage acquisition, whose context
-record ``fol_jobq`` does not use.
+``fol_out`` and ``fol_jobq`` are laid out with the budget above (minimum
+port delays of ±155 ps and a hold margin of 20 ps) and pass ``make pnr`` and
+``make pnr-gate``. ``fol_jobq`` was laid out from its present sources, after
+its split into ``fol_jobq``, ``fol_jobq_head`` and ``fol_jobq_decode``.
+``fol_ilv`` passes both targets with the earlier minimum port delays of
+±62.5 ps. ``fol_spill`` was measured with minimum port delays of ±205 ps and
+no hold margin, and misses hold at BC on 203 outputs (section Units without a
+finished layout).
 
 The figures below were measured by the check of ``make pnr``. ``fol_out``
 ran with three threads (``PNR_CORES=3``) on six of the eight cores of a
-machine at a load of about 5. The run times of ``fol_ilv`` and ``fol_jobq`` were
-taken with two threads on a machine shared with other jobs at a load of 12
-to 30 on 8 cores, so they are several times what an idle machine needs.
+machine at a load of about 5, and ``fol_jobq`` with four threads on eight
+cores at a load of about 4. The run time of ``fol_ilv`` was taken with two
+threads on a machine shared with other jobs at a load of 12 to 30 on 8 cores,
+so it is several times what an idle machine needs.
 ``fol_spill`` ran with three threads beside one or two other layouts. The
 ``fol_spill`` run used the RTL from before the burst gain, the shared slot
 input and the job queue split, which have since changed the unit.
@@ -263,32 +263,32 @@ input and the job queue split, which have since changed the unit.
    * - Setup slack, WC
      - 81.1 ps, ``o_comp_head[3]`` register to ``o_res_ready``
      - 3.4 ps, ``i_job[14]`` to ``g_r[1]``
-     - 6.3 ps, bank RAM row register to ``o_llr_rd_data[1]``
+     - 19.9 ps, bank RAM row register to ``o_llr_rd_data[1]``
      - 39.4 ps, ``u_ring.job_r[41]`` to ``o_evt_job_created``
    * - Setup slack, BC
      - 493.2 ps, ``i_cfg[3]`` to ``o_res_ready``
      - 362.3 ps, ``u_ext_ram`` macro read data to ``o_apri_rd_data[4]``
-     - 350.0 ps, bank macro read data to ``o_llr_rd_data[3]``
+     - 373.6 ps, bank macro read data to ``o_llr_rd_data[1]``
      - 458.2 ps, ``u_wr.hdr_head_r`` to ``o_w[63]``
    * - Hold slack, WC
      - 48.3 ps, ``i_b_valid`` to ``state_r[3]``
      - 56.5 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
-     - 35.8 ps, ``i_cfg[4]`` to ``u_fetch.ring_beats_r[13]``
+     - 58.1 ps, ``i_r[26]`` to ``u_head.u_fetch.hdr_r[2][23]``
      - 50.6 ps, ``i_tok[518]`` to ``o_tok[518]``
    * - Hold slack, BC
      - 6.5 ps, ``state_r[3]`` to ``o_evt_job_done``
      - 3.6 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
-     - 25.3 ps, ``i_cfg[4]`` to ``u_fetch.ring_beats_r[13]``
+     - 21.3 ps, ``u_decode.o_dec_job[40]`` register to ``o_dec_job[40]``
      - −17.2 ps, ``o_tok[247]`` register to ``o_tok[247]``, fail
    * - Die size, core utilization
      - 33.88 × 33.88 µm, 46.4 %
      - 111.08 × 111.08 µm, 41.3 %
-     - 90.79 × 90.79 µm, 42.1 %
+     - 90.88 × 90.88 µm, 41.4 %
      - 108.16 × 108.16 µm, 42.5 %
    * - Standard cells
      - 3,512 cells, 466.3 µm²
      - 29,982 cells, 3,983.8 µm²
-     - 12,047 cells, 1,619.0 µm²
+     - 11,298 cells, 1,563.1 µm²
      - 25,641 cells, 3,245.8 µm²
    * - Macros
      - none
@@ -298,7 +298,7 @@ input and the job queue split, which have since changed the unit.
    * - Power, WC and BC
      - 0.532 mW and 0.850 mW
      - 20.458 mW and 22.648 mW
-     - 23.408 mW and 24.348 mW
+     - 23.216 mW and 24.042 mW
      - 13.768 mW and 15.433 mW
    * - Router DRC violations, unrouted nets
      - 0 and 0
@@ -308,7 +308,7 @@ input and the job queue split, which have since changed the unit.
    * - Run time, peak memory
      - 8.0 min, 3.2 GB
      - 198.8 min, 9.0 GB
-     - 161.5 min, 4.7 GB
+     - 17.0 min, 5.2 GB
      - 134.3 min, 9.1 GB
    * - ``make pnr-gate`` on the routed netlist
      - 11 one-bit outputs known in every cycle after reset, pass (``o_aw``
@@ -363,7 +363,7 @@ The table gives the hold buffers that the flow inserted with the earlier
 minimum port delays of ±62.5 ps, with ±205 ps and no hold margin, and with
 the present ±155 ps and the 20 ps margin. Clock tree synthesis inserts them.
 The repair after global routing found no further hold violation in
-``fol_spill``, ``fol_siso`` and ``fol_out``.
+``fol_spill``, ``fol_siso``, ``fol_out`` and ``fol_jobq``.
 
 .. list-table::
    :header-rows: 1
@@ -400,7 +400,7 @@ The repair after global routing found no further hold violation in
    * - fol_jobq
      - none recorded
      - not laid out
-     - not laid out
+     - 551
 
 A unit with a short clock tree needs many hold buffers for its size. The
 tree of ``fol_out`` is two to three buffers deep, with a leaf on the worst
@@ -489,9 +489,9 @@ What the layout does not cover
 - The minimum port delays are one figure for every unit and both corners,
   taken from the earliest leaf of a long tree. A unit with a short tree
   (``fol_out``) holds its outputs that long only with hold buffers, and the
-  figure has been checked on ``fol_out`` alone.
-- ``fol_ilv`` and ``fol_jobq`` were laid out with the earlier minimum
-  delays of ±62.5 ps, and ``fol_spill`` with ±205 ps and no hold margin.
+  figure has been checked on ``fol_out`` and ``fol_jobq`` alone.
+- ``fol_ilv`` was laid out with the earlier minimum delays of ±62.5 ps, and
+  ``fol_spill`` with ±205 ps and no hold margin.
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
   one-bit output in the eight cycles after reset. Multi-bit outputs are
