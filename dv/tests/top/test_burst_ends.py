@@ -204,26 +204,35 @@ async def release_reads(env, ch, sample):
     env.dut._log.info("fetch reads released in cycle %d", now_cycles())
 
 
-@cocotb.test()
-async def beside_results(dut):
-    """The same burst ends while the result writer sends a stream of ABORTED completions. Every write
-    is taken at the edge of the acceptance bound, the address three cycles after its first offer and
-    the last of n beats n + 3 cycles after it, and every response comes 160 cycles after the last beat.
+async def pause_addresses(env, sample, cycles):
+    """Hold AWREADY low for a number of cycles once sample `sample` of the first channel is taken."""
+    await StreamWatch(env.source).wait_count(CHANNELS[0], sample + 1)
+    env.mem.ram.write_if.aw_channel.pause = True
+    env.dut._log.info("write addresses held from cycle %d for %d cycles", now_cycles(), cycles)
+    await ClockCycles(env.dut.clk, cycles)
+    env.mem.ram.write_if.aw_channel.pause = False
+
+
+async def run_beside_results(dut, seed, latency, address_pause=None):
+    """End the eight bursts while the result writer sends a stream of ABORTED completions.
 
     Six more channels end one burst each well before the eight. Fetch reads are held from the start, so
     their jobs wait in the queue, and the six channels are reset while their jobs wait. The reads run
     again shortly before the eight last symbols arrive, so the six ABORTED completions are written one
     after another while the last halves and headers of the eight bursts are written and answered.
+    Without address_pause every write is taken at the edge of the acceptance bound. Otherwise the
+    write addresses are held for address_pause cycles from the release of the reads.
     """
     channels = CHANNELS + RESET_CHANNELS
-    env, cfg = await start_block(dut, 83, channels, RESULT_FRAME, layout={"comp_log2": 5}, packed=True,
+    env, cfg = await start_block(dut, seed, channels, RESULT_FRAME, layout={"comp_log2": 5}, packed=True,
                                  step=SOURCE_STEP)
-    env.mem.set_response_latency(EDGE_LATENCY)
-    env.mem.set_edge_stalls(ADDRESS_WAIT)
+    env.mem.set_response_latency(latency)
+    if address_pause is None:
+        env.mem.set_edge_stalls(ADDRESS_WAIT)
+        dut._log.info("addresses taken %d cycles after their first offer, last beats at n + %d, responses %d "
+                      "cycles after the last beat", ADDRESS_WAIT, ADDRESS_WAIT, latency)
     monitor = AxiPortMonitor(env)
     timer = ResponseTimer(monitor)
-    dut._log.info("addresses taken %d cycles after their first offer, last beats at n + %d, responses %d cycles "
-                  "after the last beat", ADDRESS_WAIT, ADDRESS_WAIT, EDGE_LATENCY)
 
     # Hold fetch reads so that every job stays in the queue
     env.mem.ram.read_if.ar_channel.pause = True
@@ -252,6 +261,8 @@ async def beside_results(dut):
     await env.regs.write("CH_RESET", mask, RESET_CHANNELS[0] // 32)
     dut._log.info("channels %s reset in cycle %d with %d jobs queued", RESET_CHANNELS, now_cycles(), len(aborted))
     release = cocotb.start_soon(release_reads(env, CHANNELS[0], last - RELEASE_SAMPLES))
+    if address_pause is not None:
+        cocotb.start_soon(pause_addresses(env, last - RELEASE_SAMPLES, address_pause))
 
     cycles = await check_consecutive_slots(env, last)
     await release
@@ -277,7 +288,10 @@ async def beside_results(dut):
     await expect_counters(env, {"SPILL_ERR": 0, "JOB_CREATED": len(jobs) + len(aborted),
                                 "ABORTED": len(aborted), "JOB_DONE": len(jobs) + len(aborted), "RING_FULL": 0,
                                 "PEND_DROP": 0})
-    check_write_timing(env, monitor, timer, EDGE_LATENCY, stalled=True)
+    check_write_timing(env, monitor, timer, latency, stalled=True)
+    if address_pause is not None:
+        env.check(final=True)
+        return
     misses = timer.acceptance_mismatches(ADDRESS_WAIT)
     late = timer.late_data(ADDRESS_WAIT)
     dut._log.info("%d writes checked against the acceptance bound, %d not taken at its edge, %d with a last beat "
@@ -288,7 +302,24 @@ async def beside_results(dut):
     env.check(final=True)
 
 
+@cocotb.test()
+async def beside_results(dut):
+    """Result writes beside the eight burst ends, every write at the edge of the acceptance bound and
+    every response 160 cycles after its last data beat.
+    """
+    await run_beside_results(dut, 83, EDGE_LATENCY)
+
+
+@cocotb.test()
+async def results_held(dut):
+    """Result writes beside the eight burst ends with the write addresses held for 1,200 cycles from the
+    release of the reads, beyond the bound. The first ABORTED completion waits on the port while the
+    spill writes of all eight burst ends queue up, and the rest wait for the spill writes to drain.
+    """
+    await run_beside_results(dut, 84, 20, address_pause=1200)
+
+
 # pytest entry points
-TESTS = ["late_responses", "slow_handshakes", "beside_results"]
+TESTS = ["late_responses", "slow_handshakes", "beside_results", "results_held"]
 
 test_burst_ends, test_burst_ends_lean = top_entries("test_burst_ends", TESTS)
