@@ -702,6 +702,9 @@ read internal state of fol_spill, fol_spill_wr and fol_jobq.
    * - ``c_header_buffers_three``
      - fol_spill_wr
      - three or more header buffers hold a header at once
+   * - ``c_result_write_held``
+     - fol_axi_wr_arb
+     - a result write waits while the spill writes have priority
    * - ``c_reset_job_pending``
      - fol_spill
      - a channel is reset while its job waits in the pending slot
@@ -924,6 +927,15 @@ build only.
        needs at least one. The eight bursts must decode with status OK,
        bit-exact, the six jobs complete once as ABORTED, and
        ``CNT_SPILL_ERR`` must read 0.
+   * - ``test_burst_ends.py``
+       ``results_held``
+     - The bursts and resets of ``beside_results``, with the write
+       addresses held for 1,200 cycles from the release of the reads and
+       every response 20 cycles after the last data beat. The first ABORTED
+       completion waits on the port while the spill writes of all eight
+       burst ends fill the write queue, and the later completions wait
+       while the spill writes have priority (``c_result_write_held``). The
+       same checks as ``beside_results`` apply, without the bound.
    * - ``test_reprofile.py``
        ``reprofile_at_burst_end``
      - Commits timed so that the flip of the current copy falls one cycle
@@ -1861,7 +1873,8 @@ mutant, where it fails.
      - Killed by the new top-level test ``busy_channel_refused``. The
        mutant reserves the second bursts that must be refused while their
        channels' writes wait, so ``CNT_RING_FULL`` stays 0 and an extra
-       job completes.
+       job completes. The row later left the table, because its line went
+       when the busy lookup got a register stage.
    * - M186
      - fol_spill_wr ``cur_r.aborted``
      - Killed by the new top-level test ``reset_header_in_engine``. The
