@@ -87,6 +87,52 @@ current, after fol_ilv's checker accepts it, and only if that copy has no
 holders. Because fol_acq reports the capture in the cycle it reads the current
 copy, a commit can never overwrite a copy that a channel has just captured.
 
+Spill writes
+~~~~~~~~~~~~
+
+The spill write path is sized for a burst end in every slot on all 128
+channels. A token leaves at most one half (one write of 2 beats) or, at a
+burst's last symbol, the last half and the header (4 beats) in the write
+queue. The queue holds 16 requests. The header bodies wait in eight header
+buffers, a one-read-one-write RAM of 8 × 231 bits (body and reservation
+size), so the queue and the buffers both hold eight burst ends. The write
+engine takes one request at a time. It spends a cycle taking the request, a
+cycle reading the staging word or the header buffer, and a cycle forming the
+address, and then offers the address and the data together. The header
+buffer is freed in the cycle after its read, because the engine then holds
+the body in a register of its own.
+
+The write arbiter grants in the cycle after the offer. If the memory holds
+the address back for up to 3 cycles and the data for up to 3 cycles in all,
+a write of n beats keeps the engine for at most n + 7 cycles, and a burst end
+for at most (2 + 7) + (4 + 7) = 20 cycles, one slot. The interface
+specification states these 3 cycles as a bound on the system.
+
+Responses are tracked in two FIFOs of flip-flops. One holds the channel and
+kind of every write awaiting its response (24 entries), the other the job
+fields of every header write awaiting its response (10 entries). The engine
+starts no write while either would overflow. With the response valid at most
+160 cycles after the last data beat, the bound the interface specification
+states, a header is tracked for at most 4 + 3 + 160 = 167 cycles from its
+address handshake. At one header a slot that is at most 10 headers and 20
+writes. Responses of ID 0 return in order, so the head of the first FIFO
+names the write answered, and for a header the head of the second names its
+job. A channel reset marks the header of the channel in the queue, in the
+engine and in the header FIFO. Only one header of a channel can be in the
+path at a time, because a channel stays busy until its job entry is placed.
+
+fol_out shares the write port through the arbiter, which alternates between
+the two sources by burst. Result writes would then take turns with the spill
+writes and stretch a burst end past its slot, for example a flood of ABORTED
+completions after channel resets, whose status and completion writes come
+quickly. fol_spill therefore raises ``o_wr_priority`` while four or more of
+its requests are queued or in the engine, and the arbiter starts no fol_out
+burst while it is high. A result write already granted completes. The
+priority is off under quiesce, because the spill queue is frozen then and
+fol_out must be able to finish its job. It is also off while a response
+tracker is full, because no spill write can start then, so responses held
+beyond the bound do not keep the result writes off an idle port.
+
 Acquisition
 ~~~~~~~~~~~
 
@@ -1610,6 +1656,10 @@ read data in the cycle after the read:
      - The merge of a new symbol writes the word back in the cycle after its
        read, and the AXI write engine of fol_spill captures a half in the
        cycle after its read.
+   * - Header buffers
+     - The write engine of fol_spill reads a header buffer when it takes
+       the header request and copies the word into its own register in the
+       next cycle, which frees the buffer.
    * - Ring state and pending slots
      - fol_spill loads the word at the phase after ``PH_READ``, and the
        returns, rewinds, pending-slot writes and admissions capture it in

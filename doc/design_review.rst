@@ -28,7 +28,8 @@ carrier and timing loops. Their loop budget was reviewed before their RTL,
 in its first version with one bandwidth (architecture document, section
 Tracking loop budget), and the answers refer to the budget as revised. The rows G belong to the input range, the
 burst gain of fol_sync and the unbiased floor level of fol_acq, reviewed
-before their RTL was written. Each row
+before their RTL was written. The rows W belong to the spill write path
+sized for a burst end in every slot, reviewed before its RTL. Each row
 gives the failing case, its severity, the fix or the reason for none, and the
 test or run that shows it. A test named here that is not yet in the suite is
 listed in the README's known issues.
@@ -888,3 +889,28 @@ listed in the README's known issues.
      - low
      - The architecture states 12 × 16-bit products and a 29-bit sum. The unit test drives samples up to full scale at every gain step, including the largest gain.
      - ``sync_gain_steps`` in ``dv/tests/sync``
+   * - W1
+     - The first proposal let every data beat wait up to 3 cycles, while its budget allowed 3 cycles a write. With every beat 3 cycles late, 128 channels ending bursts in consecutive slots and responses 160 cycles after the last beat, a burst end takes 32 cycles and 41 of the 128 bursts are lost.
+     - high
+     - The bound counts the waits of a whole write: at most 3 cycles for AWREADY and 3 for WREADY in all. A burst end then takes at most 20 cycles. The bound is stated this way in the interface specification, because the result writer offers the data of a payload write some cycles after its address, so a bound from the first offer could not be met for those writes.
+     - ``beside_results`` in ``dv/tests/top/test_burst_ends.py`` (every write at the edge of the bound, checked at the ports)
+   * - W2
+     - The arbiter alternates between spill and result writes by burst. With 64 ABORTED jobs completing while 96 channels end bursts in consecutive slots and every write 3 cycles late, a burst end takes up to 33 cycles and 31 of the 96 bursts are lost. Even with no stall a status record and a completion entry for each burst end take the slot to 21 cycles.
+     - high
+     - fol_spill raises ``o_wr_priority`` while four or more of its writes are queued or in the engine, and the arbiter then starts no result burst. It is off under quiesce, because the spill queue is frozen then and the result writer must be able to finish.
+     - ``beside_results`` and ``results_held`` in ``dv/tests/top/test_burst_ends.py``, cover point ``c_result_write_held``, assertion ``a_hold_out`` in fol_axi_wr_arb
+   * - W3
+     - A channel reset was said to miss a header that waits in a header buffer, because the proposal named only the header tracker as marked.
+     - high
+     - No fault in the design as built. The header's request in the write queue carries the channel and an aborted bit, the engine's header register carries them too, and both are marked by an abort as before, beside the header tracker. A token that carries a reset starts from the idle record and never carries ``sym_last``, so a burst cannot end on its own reset.
+     - ``reset_header_in_engine`` and ``reset_job_pending`` in ``dv/tests/top/test_rings.py``, cover point ``c_reset_job_awaiting_response``
+   * - W4
+     - The proposed specification text could not be checked at the ports. It did not say which burst is lost beyond the bounds, dropped the limits of the queue and the trackers, and did not say that the latency runs to BVALID.
+     - medium
+     - The interface specification states the outcome at the ports (every burst whose reservation succeeds gets a job entry, with err = 1 only after an error response or a symbol beyond S), the limits (24 writes, 10 headers, 8 buffers) and the latency to a valid response, and says that beyond the bounds which burst is lost depends on the timing of the write engine. A loss still counts as a spill error, with no event of its own.
+     - ``late_responses``, ``slow_handshakes`` and ``beside_results`` in ``dv/tests/top/test_burst_ends.py``
+   * - W5
+     - A header buffer was freed only after its header had been sent, so with AWREADY held low the eighth buffer was taken by the header in the engine and the ninth burst end of twelve was lost with 14 queue requests in use.
+     - low
+     - The buffer is freed in the cycle after its read, when the engine holds its own copy, so the queue and the buffers both hold eight burst ends.
+     - ``results_held`` in ``dv/tests/top/test_burst_ends.py`` (eight burst ends queued behind a held address channel), ``burst_ends_with_late_responses`` and ``burst_ends_with_slow_writes`` in ``dv/tests/spill``

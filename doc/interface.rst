@@ -490,7 +490,12 @@ Requests that meet
      - the result writer waits until ``COMP_TAIL`` moves. Decoding continues
        until the finished job holds the decision bank. No result is dropped.
    * - Spill and result writes want the AXI port in the same cycle
-     - bursts alternate. The order of writes between the two is free.
+     - bursts alternate, except that no result write starts while fol_spill
+       has four or more writes queued or being sent, room to track their
+       responses, and ``CTRL.QUIESCE`` clear, so that result writes cannot
+       stretch the spill writes of a burst end past their slot. A result
+       write already granted completes. The order of writes between the two
+       is free.
    * - Software writes ``COMP_TAIL`` in the cycle ``COMP_HEAD`` advances
      - both take effect. Fullness is computed from the new values.
 

@@ -173,9 +173,12 @@ module fol_spill_wr
   assign hdr_rd = start && req_head.is_hdr;
 
   // Claim the write port while four or more writes wait. Not under quiesce,
-  // because the queue is then frozen and fol_out must be able to finish.
+  // because the queue is then frozen and fol_out must be able to finish, and
+  // not while a tracker is full, because no write can start then.
   assign eng_reqs = req_count_r + (REQ_PTR_W + 1)'(state_r != ENG_IDLE);
-  assign o_wr_priority = !i_quiesce && (eng_reqs >= (REQ_PTR_W + 1)'(PRIORITY_REQS));
+  assign o_wr_priority = !i_quiesce && (eng_reqs >= (REQ_PTR_W + 1)'(PRIORITY_REQS))
+      && (trk_count_r != TRK_CNT_W'(TRK_DEPTH))
+      && (hdr_trk_count_r != HDR_TRK_CNT_W'(HDR_TRK_DEPTH));
 
   // Maintain the write queue
   always_ff @(posedge i_clk) begin

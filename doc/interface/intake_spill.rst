@@ -432,7 +432,8 @@ channels.
 A staging overrun occurs when a symbol with ``sym_idx`` mod 16 = 15 arrives
 while the other half of the same channel is still queued, its data not yet
 read for writing. It sets the error flag. The write queue holds 16 requests.
-A half that finds it full is lost and sets the error flag.
+A half that finds it full is lost and sets the error flag. Neither happens
+while the system keeps to the write bounds of section Writes.
 
 Header
 ~~~~~~
@@ -474,9 +475,10 @@ every burst whose job entry has err = 0. For a burst with err = 1 it may be
 either value, and the symbol area content is not defined.
 
 The last half and the header need two free requests in the write queue and
-one of two header buffers. If they are not free, neither is queued. The job
-entry is then made at once with err = 1, and the burst's earlier writes still
-complete.
+one of eight header buffers. A buffer is taken when its header is queued and
+freed when the write engine takes that header for sending. If the requests or
+the buffer are not free, neither is queued. The job entry is then made at once
+with err = 1, and the burst's earlier writes still complete.
 
 Writes
 ~~~~~~
@@ -486,9 +488,27 @@ strobes set. A half is 2 beats (AWLEN 1) and a header 4 beats (AWLEN 3). Beat
 b of a write carries bytes 8b to 8b + 7 of it, byte i in bits 8i + 7 to 8i.
 fol_spill sends the address and data of one write at a time, and the next
 write starts after the last beat and the address have both been accepted. At
-most 8 writes are waiting for their response. Write responses of ID 0 return
-in order, so the response to the header write comes after every other
-response of the burst.
+most 24 writes wait for their response, at most 10 of them headers, and a
+write is not started while it would exceed either limit. Write responses of
+ID 0 return in order, so the response to the header write comes after every
+other response of the burst.
+
+The write path is sized for a burst end in every slot on all 128 channels.
+As long as the system keeps to both of these bounds on the AXI manager port,
+no half and no burst end finds the write queue or the header buffers full:
+
+- the address of every write waits at most 3 cycles for AWREADY, and its
+  data beats wait at most 3 cycles for WREADY in all (cycles in which AWVALID
+  or WVALID is high and the matching ready is low);
+- the response to every write is valid within 160 cycles (500 ns) of the
+  handshake of its last data beat.
+
+Every burst whose reservation succeeds then gets a job entry, and the entry
+has err = 1 only after an error response or a symbol with ``sym_idx`` ≥ S.
+Beyond the bounds, the queue and the header buffers hold up to eight burst
+ends that the write channels have not yet taken. A half or a burst end that
+finds them full makes its burst complete as SPILL_ERROR by the rules above,
+and which burst that is depends on the timing of the write engine.
 
 A response with BRESP bit 1 set (SLVERR or DECERR) sets the error flag of the
 write's channel. fol_spill takes a response in every cycle, except a header
