@@ -249,7 +249,9 @@ threads on a machine shared with other jobs at a load of 12 to 30 on 8 cores,
 so it is several times what an idle machine needs.
 ``fol_spill`` ran with three threads beside one or two other layouts. The
 ``fol_spill`` run used the RTL from before the burst gain, the shared slot
-input and the job queue split, which have since changed the unit.
+input, the job queue split and the spill write path sized for a burst end in
+every slot (eight header buffers, two response trackers and the write
+priority), which have since changed the unit, so its figures predate them.
 
 .. list-table::
    :header-rows: 1
