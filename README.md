@@ -502,12 +502,13 @@ busy machine.
   example with responses held for longer, a burst can still complete as
   SPILL_ERROR, and the eight header buffers in flops added about 1,600 µm²
   to fol_spill (`make synth`).
-- The testbench's channelizer source waits one cycle less than its
-  schedule before each sample, so at the real rate it sends a sample every
-  24 cycles instead of 25, 4 % faster than the channelizer, in the load
-  tests too. `test_burst_ends.py` sets its step and frame to allow for
-  this. The source was left as it is so that the timing of the other tests
-  does not change.
+- The channelizer source of the cocotb top-level tests
+  (`dv/tests/top/top_env.py`) waits one cycle less than its schedule before
+  each sample, so at the real rate it sends a sample every 24 cycles
+  instead of 25, 4 % faster than the channelizer. The load tests use a
+  SystemVerilog source of their own. `test_burst_ends.py` sets its step and
+  frame to allow for this. The source was left as it is so that the timing
+  of the other tests does not change.
 - With mixed burst lengths at worst-case alignment, a channel that sends
   short bursts can lose bursts while its pending slot waits. They are counted
   in `CNT_PEND_DROP` (1 in each case of `make load-mixed`).
