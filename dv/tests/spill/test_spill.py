@@ -826,30 +826,27 @@ async def one_edge_reset_at_final_commit(dut):
     assert writes == 0, f"{writes} AW cycles after a reset that fell on the final commit"
 
 
-@cocotb.test()
-async def burst_ends_with_late_responses(dut):
-    """Eight burst ends in consecutive slots, every response 100 cycles after its last beat: no job loses its burst."""
-    bench = await start(dut, 41, ring_size=1, stall=0.0, b_delay=(100, 101))
-    channels = [2, 19, 33, 50, 64, 81, 99, 127]
+async def eight_burst_ends(dut, seed, channels, stall, b_delay):
+    """End a burst on each of eight channels in consecutive slots and require every job without error."""
+    bench = await start(dut, seed, ring_size=1, stall=stall, b_delay=b_delay)
     interleave(bench, [bench.burst(ch, (3, 0)) for ch in channels])
     await bench.run(80000)
     bench.check_end()
     got = sorted((b.ch, b.err) for b in bench.accepted)
     dut._log.info("jobs: %s", got)
     assert got == [(ch, False) for ch in channels], f"jobs {got}"
+
+
+@cocotb.test()
+async def burst_ends_with_late_responses(dut):
+    """Eight burst ends in consecutive slots, every response 100 cycles after its last beat: no job loses its burst."""
+    await eight_burst_ends(dut, 41, [2, 19, 33, 50, 64, 81, 99, 127], stall=0.0, b_delay=(100, 101))
 
 
 @cocotb.test()
 async def burst_ends_with_slow_writes(dut):
     """Eight burst ends in consecutive slots, AW and W each ready in 30% of cycles: no job loses its burst."""
-    bench = await start(dut, 42, ring_size=1, stall=0.7, b_delay=(20, 21))
-    channels = [5, 6, 40, 41, 88, 89, 120, 121]
-    interleave(bench, [bench.burst(ch, (3, 0)) for ch in channels])
-    await bench.run(80000)
-    bench.check_end()
-    got = sorted((b.ch, b.err) for b in bench.accepted)
-    dut._log.info("jobs: %s", got)
-    assert got == [(ch, False) for ch in channels], f"jobs {got}"
+    await eight_burst_ends(dut, 42, [5, 6, 40, 41, 88, 89, 120, 121], stall=0.7, b_delay=(20, 21))
 
 
 @cocotb.test()
