@@ -103,19 +103,18 @@ make ci PYTHON=build/venv/bin/python
 | `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. The rows of one testbench share a copy of `rtl/` and its builds, each row behind a run-time select, after the copy has passed their tests with no row selected. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line and branch figures per unit for both builds, the top-level port bits that toggle and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
-On the last full run of `.ci/run`, on a clean clone with an empty HOME
-restricted to two cores of an 8-core machine (`taskset -c 0,1`, so
-`JOBS=2`), the whole run passed in 39 minutes 53 seconds. Lint and elab
-passed for both builds, `make ram-report` passed, `make formal` passed 38
-of 38 tasks in 228 s, `make test` passed 281 tests with 5 strict expected
-failures in 1,410 s beside `make synth-lean` (182,305 cells), `make
-mutants` closed all 262 rows of the table in 698 s (229 killed, 31 proved
-equivalent, 2 waived) and `make coverage` passed. The other cores
-of the machine ran unrelated layout and simulation jobs. Commits after
-that run change only the README, the layout document, the layout flow's
-files in `syn/` and the option parsing of `dv/link/track.py`, none of
-which `make ci` reads. The steps of earlier
-two-core runs are in the verification document, section Run time.
+The last two-core run of `.ci/run` (clean clone, empty HOME, `taskset -c
+0,1`, so `JOBS=2`) was made before the spill write path was sized for a
+burst end in every slot, and passed in 39 minutes 53 seconds. On the present
+RTL `make ci` was run on four workers of an 8-core machine beside a layout.
+Lint, elab and `make ram-report` passed, `make formal` passed 38 of 38
+tasks in 111 s, `make test` passed 289 tests with 5 strict expected
+failures in 663 s beside `make synth-lean` (186,335 cells), and `make
+mutants` closed 254 of the 261 rows of the table. The other 7 rows named
+lines of `fol_spill_wr.sv` that the last RTL change had moved. `relocate`
+followed them and all 7 were then killed on their own, and `make coverage`
+passed on the counts of that `make test`. The steps of earlier two-core
+runs are in the verification document, section Run time.
 
 These targets run outside CI:
 
@@ -180,15 +179,15 @@ cover points in `dv/sva/*_cov.sv`.
 | Engine cycles per information bit per iteration, worst accepted burst (K = 80, D = 8, P = 1) | at most 12 | 11.84 | `make test` (`dv/tests/siso`) |
 | Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.69 and 11.62 | `make test` (`dv/tests/siso`) |
 | Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.05 and 9.62 | `make test` (`dv/tests/siso`) |
-| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue, no missed detection and no false alarm. Engine busy 49.0 %, 9.62 cycles per bit and iteration, deepest backlog 126 jobs (64 queued, the rest in pending slots), worst burst end to completion 23.65 ms. Measured on the present RTL, with the two-stage acquisition | `make load` |
+| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue, no missed detection and no false alarm. Engine busy 49.0 %, 9.62 cycles per bit and iteration, deepest backlog 126 jobs (64 queued, the rest in pending slots), worst burst end to completion 23.65 ms. Measured with the two-stage acquisition, before the spill write path was sized for a burst end in every slot | `make load` |
 | Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL, also with the RAM wrappers mapped to macro models in the default and the lean build | `make test` (`dv/tests/load`) |
-| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop on channel 0 in each of the two cases (142 of 143 and 140 of 141 bursts decoded bit-exact, every burst detected, no false alarm, 9.63 cycles per bit and iteration, deepest backlog 125, worst latency 23.47 ms, engine busy not measured because no channel sends two long bursts), measured on the present RTL, with the two-stage acquisition | `make load-mixed` |
+| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop on channel 0 in each of the two cases (142 of 143 and 140 of 141 bursts decoded bit-exact, every burst detected, no false alarm, 9.63 cycles per bit and iteration, deepest backlog 125, worst latency 23.47 ms, engine busy not measured because no channel sends two long bursts), measured with the two-stage acquisition, before the spill write path was sized for a burst end in every slot | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 159,736, with the eight header buffers of the spill write path (1,848 bits) | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 6,294 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +789.3 ps worst (fol_mf) in both builds, no unit with negative slack, on the present RTL | `make synth` |
 | Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,920 (34,202, 20,319, 24,153 and 32,246) on the present RTL with the burst gain and the floor rules, each unit with positive setup slack at the slow corner (worst +789.3 ps, fol_mf). The run before them gave 110,135 | `make synth` |
-| Standard-cell area | reported | 275,087 cells and 34,887.4 µm² in the default build, 249,710 cells and 31,734.5 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
-| Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 182,305 generic cells, passes | `make synth-lean` |
+| Standard-cell area | reported | 275,087 cells and 34,887.4 µm² in the default build, 249,710 cells and 31,734.5 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL except that the write priority of fol_spill did not yet wait for room in the response trackers (per unit in `doc/synthesis.rst`) | `make synth` |
+| Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 186,335 generic cells, passes | `make synth-lean` |
 | Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out on the present minimum port delays of ±155 ps with a 20 ps hold margin: setup +81.1 ps (WC) and +493.2 ps (BC), hold +48.3 ps (WC) and +6.5 ps (BC), 46.4 % of a 33.9 µm square die, 3,512 cells of 466.3 µm² and no macros, 0.532 mW (WC) and 0.850 mW (BC) at input activity 0.1, 0 DRC violations, 8.0 min, 448 hold buffers, pass. fol_jobq on the same budget and its present sources: setup +19.9 ps and +373.6 ps, hold +58.1 ps and +21.3 ps, 41.4 % of a 90.9 µm square die, 11,298 cells of 1,563.1 µm² and 22 macros of 1,692.4 µm², 23.216 mW and 24.042 mW, 0 DRC violations, 17.0 min, 551 hold buffers, pass. fol_ilv, on the earlier minimum port delays of ±62.5 ps: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min, pass. fol_spill, measured on the earlier ±205 ps with no hold margin and on its RTL from before the spill write path was sized for a burst end in every slot: setup +39.4 ps and +458.2 ps, hold +50.6 ps (WC) and −17.2 ps (BC, 203 `o_tok` outputs), 42.5 % of a 108.2 µm square die, 25,641 cells of 3,245.8 µm² and 11 macros of 1,530.0 µm², 13.768 mW and 15.433 mW, 0 DRC violations, 134.3 min, 212 hold buffers, missed on hold. fol_ingress stopped in global routing (two context-store macros with facing pins) and misses the output budget by 125.6 ps on `o_tok`. fol_siso, with its tiles placed at the core edges, reached +419.6 ps after global routing and was stopped in its third detailed-routing pass, with 10,824 and 1,698 violations after the first two passes (11,200 and 1,750 on the macro placer's places), so the macro channel is not the main cause of its routing violations. fol_regs and the front-end units fol_acq, fol_sync, fol_fade and fol_mf are not laid out on the present budget (`doc/layout.rst`) | `make pnr UNIT=<unit>`, `make pnr-gate UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB). With the burst gain in the reference path the fixed-point receivers reach 3.97 and 4.01 dB, and the run gave −0.87 and −0.83 dB against a float point of 4.84 dB. The float receiver is unchanged, but its bit error rate is not monotonic where whole bursts fail (1.4e-4 at 4.16 dB, 2.6e-4 at 4.35 dB and 2.8e-4 at 4.65 dB), so the sweep placed its point far from the earlier run | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB). With the burst gain in the reference path −0.14 and −0.08 dB (7.27 and 7.32 dB against a float point of 7.41 dB), 14 minutes for both K on 3 workers of a busy machine | `make link-fixed` |
@@ -200,11 +199,11 @@ cover points in `dv/sva/*_cov.sv`.
 | Slips of detected bursts at ideal synchronization plus 0.5 dB | at most 1e-4 | K = 1,024: 2.9e-2 in the default build (57 of 1,951) and 1.9e-2 in the lean build (36 of 1,919). K = 64: 2.1e-2 (43 of 2,003) and 1.8e-2 (37 of 2,001). Missed | `make link-sync` |
 | Early commits on 2,000 strong bursts at ±0.02 cycle per symbol, behind a burst at the minimum guard or after a reset | none | none, with the burst gain and the floor rules, on seed 1 and on seed 2 (`ACQ_ARGS="--seed 2"`) | `make link-acq-early` |
 | Burst error rate in Clarke fading at fd·T 0.001, 0.003 and 0.01, K = 64, mean Eb/N0 15 dB, 400 bursts a point | default build with the recommended fade setting below the lean build by more than twice the deviation of the difference | 0.172, 0.155 and 0.623 against 0.195, 0.347 and 0.922, clearly better at 0.003 and 0.01 but not at 0.001. The reset setting gives 0.180, 0.310 and 0.890. Measured with the burst gain (0.185, 0.152 and 0.625 against 0.190, 0.340 and 0.922 before it) | `make link-fade` |
-| Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.5 % and 99.1 %. The block reaches 99.2 % of lines and 99.1 % of branches in the default build and 99.1 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
+| Lines and branches per unit, both builds | at least 95 % each | every unit passes in both builds. The front-end units reach fol_acq 100 % of lines and branches, fol_sync 100 % and 100 %, fol_fade 98.6 % and 98.4 % (100 % of lines in the lean build) and fol_mf 98.4 % and 99.1 %. The block reaches 99.1 % of lines and 99.2 % of branches in the default build and 99.0 % and 99.0 % in the lean build, with 34 waivers | `make coverage` |
 | Top-level port bits toggling both ways | every bit | 369 of 412 bits in each build, counted after the first reset, 29 waived as tied off, the other 14 listed as known misses because no allowed transfer drives them | `make coverage` |
-| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 38 of 38 hit in the default build, where the check is made. The lean build hits 37, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
+| Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 40 of 40 hit in the default build, where the check is made. The lean build hits 39, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
-| Whole mutant table, 262 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 229 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 698 s on 2 workers in the two-core `.ci/run` | `make mutants` |
+| Whole mutant table, 261 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 228 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed: 254 rows in 303 s on 4 workers in `make ci`, and the 7 rows whose lines had moved on their own | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
 | Correctness properties and the inner state-metric range at 7 bits | proved | 38 of 38 tasks pass: seven proofs by k-induction (unbounded), the metric range as an induction split into 19 step tasks and a base task from reset (unbounded), nine bounded runs from reset that are checks and not proofs, and two cover tasks, with the bounds and reductions in Verification, Formal proofs. 228 s on 2 jobs in the two-core `.ci/run` | `make formal` |
 | State-metric range of the outer half at 7 bits and of the inner half at full width | proved | 71 of 71 tasks pass: two inductions split into one task per lemma, the outer half at 7 bits (50 step tasks and a base task from reset) and the inner half at full width (19 step tasks and a base task), unbounded. 5,785 s on 3 jobs of a busy machine | `make formal-full` |
