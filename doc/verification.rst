@@ -699,6 +699,12 @@ read internal state of fol_spill, fol_spill_wr and fol_jobq.
    * - ``c_reset_job_awaiting_response``
      - fol_spill_wr
      - a channel is reset while its header write waits for the response
+   * - ``c_header_buffers_three``
+     - fol_spill_wr
+     - three or more header buffers hold a header at once
+   * - ``c_result_write_held``
+     - fol_axi_wr_arb
+     - a result write waits while the spill writes have priority
    * - ``c_reset_job_pending``
      - fol_spill
      - a channel is reset while its job waits in the pending slot
@@ -892,6 +898,44 @@ build only.
        job complete as ABORTED, ``CNT_ABORTED`` counts six, nothing is
        dropped, and the channel's next burst is stored after the last
        aborted reservation.
+   * - ``test_burst_ends.py``
+       ``late_responses``
+     - One K = 64 burst at Es/N0 30 dB on each of eight channels, timed so
+       that the last symbols reach fol_spill in eight consecutive slots.
+       AWREADY and WREADY are high in every cycle, and every write response
+       comes 100 cycles after the last data beat of its write, which the
+       test checks at the ports. Every burst must decode with status OK,
+       bit-exact against the model, and ``CNT_SPILL_ERR`` must read 0.
+   * - ``test_burst_ends.py``
+       ``slow_handshakes``
+     - The same bursts with AWREADY and WREADY each high in 30 % of the
+       cycles at random and every write response 20 cycles after the last
+       data beat. Reads run without stalls.
+   * - ``test_burst_ends.py``
+       ``beside_results``
+     - The same bursts while the result writer sends a run of ABORTED
+       completions. Six more channels (120 to 125) each end one burst
+       about 40 samples earlier, with the read address channel held so
+       that their jobs stay queued. The six channels are reset with one
+       ``CH_RESET`` write, and the reads run again two samples before the
+       last symbols of the eight bursts. The memory takes every write at the
+       edge of the write path's bound, the address in the fourth cycle of
+       its offer and the last of n beats n + 3 cycles after the first offer,
+       and answers 160 cycles after the last data beat. The test checks both
+       at the ports, counts the result writes (AWID 1) taken between the
+       first last half and the last header response of the eight bursts and
+       needs at least one. The eight bursts must decode with status OK,
+       bit-exact, the six jobs complete once as ABORTED, and
+       ``CNT_SPILL_ERR`` must read 0.
+   * - ``test_burst_ends.py``
+       ``results_held``
+     - The bursts and resets of ``beside_results``, with the write
+       addresses held for 1,200 cycles from the release of the reads and
+       every response 20 cycles after the last data beat. The first ABORTED
+       completion waits on the port while the spill writes of all eight
+       burst ends fill the write queue, and the later completions wait
+       while the spill writes have priority (``c_result_write_held``). The
+       same checks as ``beside_results`` apply, without the bound.
    * - ``test_reprofile.py``
        ``reprofile_at_burst_end``
      - Commits timed so that the flip of the current copy falls one cycle
@@ -1829,7 +1873,8 @@ mutant, where it fails.
      - Killed by the new top-level test ``busy_channel_refused``. The
        mutant reserves the second bursts that must be refused while their
        channels' writes wait, so ``CNT_RING_FULL`` stays 0 and an extra
-       job completes.
+       job completes. The row later left the table, because its line went
+       when the busy lookup got a register stage.
    * - M186
      - fol_spill_wr ``cur_r.aborted``
      - Killed by the new top-level test ``reset_header_in_engine``. The
