@@ -56,6 +56,9 @@ read the configuration fields they use on ``i_cfg`` (``ingress_cfg_t`` and
    * - fol_spill ``o_aw_*``, ``o_w_*``, ``i_b_*``
      - out, out, in
      - AXI writes through the write arbiter (ID 0)
+   * - fol_spill ``o_wr_priority``
+     - out
+     - the write arbiter starts no result write while it is high (see Writes)
    * - fol_spill ``o_job_valid``, ``i_job_ready``, ``o_job``
      - out, in, out
      - job entries to fol_jobq
@@ -509,6 +512,12 @@ Beyond the bounds, the queue and the header buffers hold up to eight burst
 ends that the write channels have not yet taken. A half or a burst end that
 finds them full makes its burst complete as SPILL_ERROR by the rules above,
 and which burst that is depends on the timing of the write engine.
+
+``o_wr_priority`` is high while four or more writes are queued or in the
+write engine, both response limits above leave room, and ``i_quiesce`` is
+low. The write arbiter then starts no result write of fol_out, so that
+result writes cannot stretch the spill writes of a burst end past their
+slot.
 
 A response with BRESP bit 1 set (SLVERR or DECERR) sets the error flag of the
 write's channel. fol_spill takes a response in every cycle, except a header
