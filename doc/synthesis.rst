@@ -341,8 +341,8 @@ own footprint and is the same in both builds.
      - 34,202
      - 4,270.3
    * - fol_sync
-     - 20,319
-     - 2,548.8
+     - 20,378
+     - 2,552.4
      - 0
      - 20,331
      - 2,543.5
@@ -365,11 +365,11 @@ own footprint and is the same in both builds.
      - 13,776
      - 1,620.5
    * - fol_spill
-     - 35,421
-     - 4,726.5
+     - 35,515
+     - 4,732.5
      - 1,530.0
-     - 35,562
-     - 4,739.3
+     - 35,542
+     - 4,737.2
    * - fol_jobq
      - 11,259
      - 1,522.5
@@ -377,11 +377,11 @@ own footprint and is the same in both builds.
      - 11,313
      - 1,525.2
    * - fol_siso
-     - 37,542
-     - 4,663.9
+     - 37,685
+     - 4,677.0
      - 817.2
-     - 36,114
-     - 4,501.0
+     - 36,232
+     - 4,510.1
    * - fol_ilv
      - 29,747
      - 3,873.1
@@ -413,25 +413,23 @@ own footprint and is the same in both builds.
      - 33
      - 2.6
    * - Total
-     - 275,087
-     - 34,887.4
+     - 275,383
+     - 34,910.2
      - 11,183.2
-     - 249,710
-     - 31,734.5
+     - 249,808
+     - 31,741.5
 
 The lean build leaves out ``fol_fade`` and the max* table, which saves
-3,152.9 µm² of standard cells. Of that, 1,428 cells (162.9 µm²) are the
-max* table in fol_siso. fol_spill, fol_jobq and fol_regs differ by 141, 54
+3,168.7 µm² of standard cells. Of that, 1,453 cells (166.9 µm²) are the
+max* table in fol_siso. fol_spill, fol_jobq and fol_regs differ by 27, 54
 and 188 cells between the builds although their RTL is the same in both,
 which is within the spread between runs of the flow (see Area before and
 after the area review).
 
-The fol_spill and fol_axi_wr_arb rows and the totals are from a later run of
-``make synth``, made after the spill write path was resized to eight header
-buffers, two response trackers and the write priority. The header buffers in
-flops and the trackers add about 1,600 µm² to fol_spill. In that run every
-other unit repeated the figures above, except fol_sync and fol_siso, which
-moved by less than 1% of their area.
+fol_spill holds the spill write path sized for a burst end in every slot.
+Its eight header buffers in flops and its two response trackers add about
+1,600 µm² to the unit, which took 24,451 cells and 3,123.9 µm² with two
+header buffers and one tracker of eight writes.
 
 Setup timing at 320 MHz
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,9 +453,9 @@ unit.
      - ``u_acq/ref_energy_r[13]``
      - 1,037.9
    * - fol_sync
-     - 1,325.9
-     - ``u_sync/u_slot_input/o_tok[480]``
-     - ``u_sync/state_out[102]``
+     - 1,358.2
+     - ``u_sync/u_slot_input/o_cyc[4]``
+     - ``u_sync/v_re_r[17]``
      - 1,353.0
    * - fol_fade
      - 1,529.0
@@ -475,20 +473,20 @@ unit.
      - ``u_ingress/u_fifo/slots_r[8][30]``
      - 1,653.5
    * - fol_spill
-     - 1,926.8
+     - 1,922.0
      - ``i_m_axi_awready``
      - ``u_spill/u_wr/hdr_trk_r[435]``
-     - 1,925.5
+     - 1,917.3
    * - fol_jobq
      - 1,452.6
      - ``i_m_axi_rvalid``
      - ``u_jobq/g_bank[1].u_bank_ram/g_macro.g_tile_row[2].g_tile_col[0].g_fakeram7_64x25.u_macro/ce_in``
      - 1,452.6
    * - fol_siso
-     - 1,204.2
+     - 1,114.2
      - ``u_siso/u_dp/s2_tag_r[21]``
-     - ``u_siso/u_dp/cor_r[130]``
-     - 1,407.5
+     - ``u_siso/u_dp/cor_r[142]``
+     - 1,330.2
    * - fol_ilv
      - 1,717.9
      - ``u_ilv/outer_r``
@@ -527,13 +525,11 @@ follow the front-end tokens. The worst ``fol_ilv`` path runs from the
 half-iteration flag through the read address and the row divider of the
 extrinsic store into the read register of its flop tail.
 
-The fol_spill and fol_axi_wr_arb rows are from the later run named under
-Standard-cell area. In that run fol_sync had 1,358.2 ps of slack in the
-default build and fol_siso 1,114.2 ps in the default and 1,352.9 ps in the
-lean build. The worst fol_spill path still runs from ``i_m_axi_awready``
-into the push of a write awaiting response, now the header tracker. The
-busy lookup of fol_spill (16 queued requests, the engine and 24 writes) is
-registered, and its path into that register has 2,475.6 ps of slack.
+The worst fol_spill path runs from ``i_m_axi_awready`` into the push of a
+header write awaiting its response. The busy lookup of fol_spill (16 queued
+requests, the engine and 24 writes) is registered, and its path into that
+register had 2,475.6 ps of slack in a run before the write priority waited
+for room in the response trackers.
 
 Area before and after the area review
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -652,7 +648,7 @@ Front-end budget
 The four front-end units (fol_acq, fol_sync, fol_fade and fol_mf) must
 together stay within 111,993 cells in ``make synth``, and each must meet
 320 MHz at the slow corner. In ``make synth`` of the present RTL (default
-build) they take 110,920 cells, 1,073 within the budget, and every unit
+build) they take 110,979 cells, 1,014 within the budget, and every unit
 meets 320 MHz.
 
 .. list-table::
@@ -668,9 +664,9 @@ meets 320 MHz.
      - 4,270.3
      - 1,037.9
    * - fol_sync
-     - 20,319
-     - 2,548.8
-     - 1,325.9
+     - 20,378
+     - 2,552.4
+     - 1,358.2
    * - fol_fade
      - 24,153
      - 3,022.1
@@ -680,13 +676,14 @@ meets 320 MHz.
      - 3,994.2
      - 789.3
    * - Total
-     - 110,920
-     - 13,835.4
+     - 110,979
+     - 13,839.0
      -
 
-The margin of 1,073 cells is less than twice the 615 cells by which runs
-of unchanged RTL have differed. The run before the burst gain, the floor
-rules and the shared slot input gave 110,135 cells.
+The margin of 1,014 cells is less than twice the 615 cells by which runs
+of unchanged RTL have differed. fol_sync took 20,319 cells in the run before
+this one on the same RTL. The run before the burst gain, the floor rules and
+the shared slot input gave 110,135 cells.
 
 While the two-stage acquisition was designed, each unit was measured by
 ``make synth-unit`` in the default build, and the table below keeps those

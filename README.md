@@ -179,14 +179,14 @@ cover points in `dv/sva/*_cov.sv`.
 | Engine cycles per information bit per iteration, worst accepted burst (K = 80, D = 8, P = 1) | at most 12 | 11.84 | `make test` (`dv/tests/siso`) |
 | Same, K = 64 at D = 8, P = 1 and at D = 128, P = 16 | at most 12 | 11.69 and 11.62 | `make test` (`dv/tests/siso`) |
 | Same, K = 256 and K = 1,024 at D = 8, P = 1 | at most 12 | 10.05 and 9.62 | `make test` (`dv/tests/siso`) |
-| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue, no missed detection and no false alarm. Engine busy 49.0 %, 9.62 cycles per bit and iteration, deepest backlog 126 jobs (64 queued, the rest in pending slots), worst burst end to completion 23.65 ms. Measured with the two-stage acquisition, before the spill write path was sized for a burst end in every slot | `make load` |
+| 128 channels of back-to-back 1,024-bit bursts at six iterations | no burst dropped | all 256 bursts decoded bit-exact at six iterations, no drop in the stream, rings, pending slots or queue, no missed detection and no false alarm. Engine busy 49.0 %, 9.62 cycles per bit and iteration, deepest backlog 126 jobs (64 queued, the rest in pending slots), worst burst end to completion 23.65 ms. Measured on the present RTL, with the two-stage acquisition | `make load` |
 | Reduced load case (K = 64, 128 channels, two bursts a channel one minimum guard apart) | no burst dropped | passes on the present RTL, also with the RAM wrappers mapped to macro models in the default and the lean build | `make test` (`dv/tests/load`) |
-| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop on channel 0 in each of the two cases (142 of 143 and 140 of 141 bursts decoded bit-exact, every burst detected, no false alarm, 9.63 cycles per bit and iteration, deepest backlog 125, worst latency 23.47 ms, engine busy not measured because no channel sends two long bursts), measured with the two-stage acquisition, before the spill write path was sized for a burst end in every slot | `make load-mixed` |
+| Mixed burst lengths of review finding R14 | drops counted | 1 pending drop on channel 0 in each of the two cases (142 of 143 and 140 of 141 bursts decoded bit-exact, every burst detected, no false alarm, 9.63 cycles per bit and iteration, deepest backlog 125, worst latency 23.48 ms, engine busy not measured because no channel sends two long bursts), measured on the present RTL, with the two-stage acquisition | `make load-mixed` |
 | SRAM, logical bits | at most 160,000 | 159,736, with the eight header buffers of the spill write path (1,848 bits) | `make ram-report` |
 | SRAM, bits in macros | at most 160,000 | 159,936, plus 6,294 bits of small arrays and short last rows in flops (173,568 macro bits before the remapping) | `make ram-report` |
 | Setup slack at 320 MHz, slow corner, after synthesis | not negative | +789.3 ps worst (fol_mf) in both builds, no unit with negative slack, on the present RTL | `make synth` |
-| Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,920 (34,202, 20,319, 24,153 and 32,246) on the present RTL with the burst gain and the floor rules, each unit with positive setup slack at the slow corner (worst +789.3 ps, fol_mf). The run before them gave 110,135 | `make synth` |
-| Standard-cell area | reported | 275,087 cells and 34,887.4 µm² in the default build, 249,710 cells and 31,734.5 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL except that the write priority of fol_spill did not yet wait for room in the response trackers (per unit in `doc/synthesis.rst`) | `make synth` |
+| Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,979 (34,202, 20,378, 24,153 and 32,246) on the present RTL with the burst gain and the floor rules, each unit with positive setup slack at the slow corner (worst +789.3 ps, fol_mf). The run before them gave 110,135 | `make synth` |
+| Standard-cell area | reported | 275,383 cells and 34,910.2 µm² in the default build, 249,808 cells and 31,741.5 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 186,335 generic cells, passes | `make synth-lean` |
 | Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out on the present minimum port delays of ±155 ps with a 20 ps hold margin: setup +81.1 ps (WC) and +493.2 ps (BC), hold +48.3 ps (WC) and +6.5 ps (BC), 46.4 % of a 33.9 µm square die, 3,512 cells of 466.3 µm² and no macros, 0.532 mW (WC) and 0.850 mW (BC) at input activity 0.1, 0 DRC violations, 8.0 min, 448 hold buffers, pass. fol_jobq on the same budget and its present sources: setup +19.9 ps and +373.6 ps, hold +58.1 ps and +21.3 ps, 41.4 % of a 90.9 µm square die, 11,298 cells of 1,563.1 µm² and 22 macros of 1,692.4 µm², 23.216 mW and 24.042 mW, 0 DRC violations, 17.0 min, 551 hold buffers, pass. fol_ilv, on the earlier minimum port delays of ±62.5 ps: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min, pass. fol_spill, measured on the earlier ±205 ps with no hold margin and on its RTL from before the spill write path was sized for a burst end in every slot: setup +39.4 ps and +458.2 ps, hold +50.6 ps (WC) and −17.2 ps (BC, 203 `o_tok` outputs), 42.5 % of a 108.2 µm square die, 25,641 cells of 3,245.8 µm² and 11 macros of 1,530.0 µm², 13.768 mW and 15.433 mW, 0 DRC violations, 134.3 min, 212 hold buffers, missed on hold. fol_ingress stopped in global routing (two context-store macros with facing pins) and misses the output budget by 125.6 ps on `o_tok`. fol_siso, with its tiles placed at the core edges, reached +419.6 ps after global routing and was stopped in its third detailed-routing pass, with 10,824 and 1,698 violations after the first two passes (11,200 and 1,750 on the macro placer's places), so the macro channel is not the main cause of its routing violations. fol_regs and the front-end units fol_acq, fol_sync, fol_fade and fol_mf are not laid out on the present budget (`doc/layout.rst`) | `make pnr UNIT=<unit>`, `make pnr-gate UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB). With the burst gain in the reference path the fixed-point receivers reach 3.97 and 4.01 dB, and the run gave −0.87 and −0.83 dB against a float point of 4.84 dB. The float receiver is unchanged, but its bit error rate is not monotonic where whole bursts fail (1.4e-4 at 4.16 dB, 2.6e-4 at 4.35 dB and 2.8e-4 at 4.65 dB), so the sweep placed its point far from the earlier run | `make link-fixed` |
