@@ -232,26 +232,22 @@ an input may spend about 890 ps before the macro setup time.
 Results
 -------
 
-``fol_out`` and ``fol_jobq`` are laid out with the budget above (minimum
-port delays of ±155 ps and a hold margin of 20 ps) and pass ``make pnr`` and
-``make pnr-gate``. ``fol_jobq`` was laid out from its present sources, after
-its split into ``fol_jobq``, ``fol_jobq_head`` and ``fol_jobq_decode``.
-``fol_ilv`` passes both targets with the earlier minimum port delays of
-±62.5 ps. ``fol_spill`` was measured with minimum port delays of ±205 ps and
-no hold margin, and misses hold at BC on 203 outputs (section Units without a
-finished layout).
+``fol_out``, ``fol_jobq`` and ``fol_spill`` are laid out with the budget
+above (minimum port delays of ±155 ps and a hold margin of 20 ps) and pass
+``make pnr`` and ``make pnr-gate``. ``fol_jobq`` was laid out from its
+present sources, after its split into ``fol_jobq``, ``fol_jobq_head`` and
+``fol_jobq_decode``, and ``fol_spill`` from its present sources, with the
+spill write path sized for a burst end in every slot. ``fol_ilv`` passes both
+targets with the earlier minimum port delays of ±62.5 ps.
 
 The figures below were measured by the check of ``make pnr``. ``fol_out``
 ran with three threads (``PNR_CORES=3``) on six of the eight cores of a
 machine at a load of about 5, and ``fol_jobq`` with four threads on eight
 cores at a load of about 4. The run time of ``fol_ilv`` was taken with two
 threads on a machine shared with other jobs at a load of 12 to 30 on 8 cores,
-so it is several times what an idle machine needs.
-``fol_spill`` ran with three threads beside one or two other layouts. The
-``fol_spill`` run used the RTL from before the burst gain, the shared slot
-input, the job queue split and the spill write path sized for a burst end in
-every slot (eight header buffers, two response trackers and the write
-priority), which have since changed the unit, so its figures predate them.
+so it is several times what an idle machine needs. ``fol_spill`` ran with
+four threads beside a two-core CI run, a two-core ``make synth`` and a
+two-core load test, at a load of about 10 on 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -266,32 +262,32 @@ priority), which have since changed the unit, so its figures predate them.
      - 81.1 ps, ``o_comp_head[3]`` register to ``o_res_ready``
      - 3.4 ps, ``i_job[14]`` to ``g_r[1]``
      - 19.9 ps, bank RAM row register to ``o_llr_rd_data[1]``
-     - 39.4 ps, ``u_ring.job_r[41]`` to ``o_evt_job_created``
+     - 34.8 ps, ``u_wr.beat_r[0]`` to ``o_w[41]``
    * - Setup slack, BC
      - 493.2 ps, ``i_cfg[3]`` to ``o_res_ready``
      - 362.3 ps, ``u_ext_ram`` macro read data to ``o_apri_rd_data[4]``
      - 373.6 ps, bank macro read data to ``o_llr_rd_data[1]``
-     - 458.2 ps, ``u_wr.hdr_head_r`` to ``o_w[63]``
+     - 459.6 ps, ``u_wr.beat_r[0]`` to ``o_w[41]``
    * - Hold slack, WC
      - 48.3 ps, ``i_b_valid`` to ``state_r[3]``
      - 56.5 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
      - 58.1 ps, ``i_r[26]`` to ``u_head.u_fetch.hdr_r[2][23]``
-     - 50.6 ps, ``i_tok[518]`` to ``o_tok[518]``
+     - 66.7 ps, ``i_tok[497]`` to ``o_tok[497]``
    * - Hold slack, BC
      - 6.5 ps, ``state_r[3]`` to ``o_evt_job_done``
      - 3.6 ps, ``ext_wr_data_r[0]`` to ``u_ext_ram`` macro write data
      - 21.3 ps, ``u_decode.o_dec_job[40]`` register to ``o_dec_job[40]``
-     - −17.2 ps, ``o_tok[247]`` register to ``o_tok[247]``, fail
+     - 32.8 ps, ``b_word_r[6]`` to ``u_ring`` macro write data
    * - Die size, core utilization
      - 33.88 × 33.88 µm, 46.4 %
      - 111.08 × 111.08 µm, 41.3 %
      - 90.88 × 90.88 µm, 41.4 %
-     - 108.16 × 108.16 µm, 42.5 %
+     - 123.27 × 123.27 µm, 43.6 %
    * - Standard cells
      - 3,512 cells, 466.3 µm²
      - 29,982 cells, 3,983.8 µm²
      - 11,298 cells, 1,563.1 µm²
-     - 25,641 cells, 3,245.8 µm²
+     - 38,231 cells, 4,862.5 µm²
    * - Macros
      - none
      - 9 × ``fakeregfile_32x46``, 919.3 µm²
@@ -301,7 +297,7 @@ priority), which have since changed the unit, so its figures predate them.
      - 0.532 mW and 0.850 mW
      - 20.458 mW and 22.648 mW
      - 23.216 mW and 24.042 mW
-     - 13.768 mW and 15.433 mW
+     - 15.110 mW and 17.542 mW
    * - Router DRC violations, unrouted nets
      - 0 and 0
      - 0 and 0
@@ -311,14 +307,14 @@ priority), which have since changed the unit, so its figures predate them.
      - 8.0 min, 3.2 GB
      - 198.8 min, 9.0 GB
      - 17.0 min, 5.2 GB
-     - 134.3 min, 9.1 GB
+     - 55.5 min, 12.4 GB
    * - ``make pnr-gate`` on the routed netlist
      - 11 one-bit outputs known in every cycle after reset, pass (``o_aw``
        and ``o_w`` unknown, not judged)
      - 6 one-bit outputs known in every cycle after reset, pass
      - 10 one-bit outputs known in every cycle after reset, pass (6 bits of
        ``o_llr_rd_data`` unknown, not judged)
-     - 11 one-bit outputs known in every cycle after reset, pass (``o_aw``
+     - 12 one-bit outputs known in every cycle after reset, pass (``o_aw``
        and ``o_w`` unknown, not judged)
 
 The tightest setup path of ``fol_out`` is ``o_res_ready``, which depends on
@@ -382,7 +378,7 @@ The repair after global routing found no further hold violation in
    * - fol_spill
      - 7,471, with the buffer limit raised to half the instances
      - 212
-     - not laid out
+     - 3,272
    * - fol_siso
      - about 1,400
      - 218
@@ -407,22 +403,13 @@ The repair after global routing found no further hold violation in
 A unit with a short clock tree needs many hold buffers for its size. The
 tree of ``fol_out`` is two to three buffers deep, with a leaf on the worst
 hold path at 68 ps at BC, so its registers switch about 50 ps before the
-figure assumes and its outputs take hold buffers.
+figure assumes and its outputs take hold buffers. In ``fol_spill`` 708 of
+the 3,272 hold buffers are driven straight from ``i_tok`` pins, because most
+bits of the token reach the token register through no logic at all, and an
+input may change 155 ps after the clock edge.
 
 Units without a finished layout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``fol_spill`` was laid out with minimum port delays of ±205 ps (170 ps for
-the latest leaf of a tree plus 35 ps) and no hold margin. It routes with no
-DRC violation and meets setup at both corners and hold at WC, but 203 outputs
-of ``o_tok`` miss hold at BC by up to 17.2 ps in the routed design. Each is a
-register of the token stage driving its output through the output buffer
-alone. The leaves of its tree are at 118 to 166 ps at BC and 186 to 255 ps at
-WC (OpenSTA ``report_clock_latency`` on the routed database with its
-parasitics), so a register on an early leaf changes its output before the
-205 ps. The estimate after global routing showed no hold violation, so the
-flow did not repair them. The present figure and margin were set for these
-paths, and ``fol_spill`` has not been laid out with them.
 
 ``fol_ingress`` stopped in global routing with 176 overflows, all in the
 4 µm channel between two ``fakeram7_64x256`` tiles of the context store
@@ -445,9 +432,6 @@ register, which is an RTL change, and the tiles need fixed places as in
        setup slack at WC after clock tree synthesis, +419.6 ps after global
        routing, 10,824 violations after the first routing pass and 1,698 after
        the second
-   * - fol_spill
-     - misses hold at BC with ±205 ps (above), not laid out with the present
-       budget
    * - fol_regs
      - not laid out with the present budget. With ±62.5 ps it reached
        +102.1 ps of setup and +26.6 ps of hold slack after global routing.
@@ -491,9 +475,9 @@ What the layout does not cover
 - The minimum port delays are one figure for every unit and both corners,
   taken from the earliest leaf of a long tree. A unit with a short tree
   (``fol_out``) holds its outputs that long only with hold buffers, and the
-  figure has been checked on ``fol_out`` and ``fol_jobq`` alone.
-- ``fol_ilv`` was laid out with the earlier minimum delays of ±62.5 ps, and
-  ``fol_spill`` with ±205 ps and no hold margin.
+  figure has been checked on ``fol_out``, ``fol_jobq`` and ``fol_spill``
+  alone.
+- ``fol_ilv`` was laid out with the earlier minimum delays of ±62.5 ps.
 - ``make pnr-gate`` runs the reset check on a routed netlist from X. It
   holds every data input at 0 during and after reset and checks every
   one-bit output in the eight cycles after reset. Multi-bit outputs are

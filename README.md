@@ -188,7 +188,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Front-end cells (fol_acq, fol_sync, fol_fade and fol_mf) | at most 111,993, the cells of the four units before the two-stage acquisition | 110,979 (34,202, 20,378, 24,153 and 32,246) on the present RTL with the burst gain and the floor rules, each unit with positive setup slack at the slow corner (worst +789.3 ps, fol_mf). The run before them gave 110,135 | `make synth` |
 | Standard-cell area | reported | 275,383 cells and 34,910.2 µm² in the default build, 249,808 cells and 31,741.5 µm² in the lean build, plus 11,183.2 µm² of RAM macros, on the present RTL (per unit in `doc/synthesis.rst`) | `make synth` |
 | Lean build in a generic Yosys synthesis | no latch, loop or undriven net | 186,335 generic cells, passes | `make synth-lean` |
-| Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out on the present minimum port delays of ±155 ps with a 20 ps hold margin: setup +81.1 ps (WC) and +493.2 ps (BC), hold +48.3 ps (WC) and +6.5 ps (BC), 46.4 % of a 33.9 µm square die, 3,512 cells of 466.3 µm² and no macros, 0.532 mW (WC) and 0.850 mW (BC) at input activity 0.1, 0 DRC violations, 8.0 min, 448 hold buffers, pass. fol_jobq on the same budget and its present sources: setup +19.9 ps and +373.6 ps, hold +58.1 ps and +21.3 ps, 41.4 % of a 90.9 µm square die, 11,298 cells of 1,563.1 µm² and 22 macros of 1,692.4 µm², 23.216 mW and 24.042 mW, 0 DRC violations, 17.0 min, 551 hold buffers, pass. fol_ilv, on the earlier minimum port delays of ±62.5 ps: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min, pass. fol_spill, measured on the earlier ±205 ps with no hold margin and on its RTL from before the spill write path was sized for a burst end in every slot: setup +39.4 ps and +458.2 ps, hold +50.6 ps (WC) and −17.2 ps (BC, 203 `o_tok` outputs), 42.5 % of a 108.2 µm square die, 25,641 cells of 3,245.8 µm² and 11 macros of 1,530.0 µm², 13.768 mW and 15.433 mW, 0 DRC violations, 134.3 min, 212 hold buffers, missed on hold. fol_ingress stopped in global routing (two context-store macros with facing pins) and misses the output budget by 125.6 ps on `o_tok`. fol_siso, with its tiles placed at the core edges, reached +419.6 ps after global routing and was stopped in its third detailed-routing pass, with 10,824 and 1,698 violations after the first two passes (11,200 and 1,750 on the macro placer's places), so the macro channel is not the main cause of its routing violations. fol_regs and the front-end units fol_acq, fol_sync, fol_fade and fol_mf are not laid out on the present budget (`doc/layout.rst`) | `make pnr UNIT=<unit>`, `make pnr-gate UNIT=<unit>` |
+| Unit layout at 320 MHz, slow and fast corners | routed, no DRC violation, no negative slack | fol_out on the present minimum port delays of ±155 ps with a 20 ps hold margin: setup +81.1 ps (WC) and +493.2 ps (BC), hold +48.3 ps (WC) and +6.5 ps (BC), 46.4 % of a 33.9 µm square die, 3,512 cells of 466.3 µm² and no macros, 0.532 mW (WC) and 0.850 mW (BC) at input activity 0.1, 0 DRC violations, 8.0 min, 448 hold buffers, pass. fol_jobq on the same budget and its present sources: setup +19.9 ps and +373.6 ps, hold +58.1 ps and +21.3 ps, 41.4 % of a 90.9 µm square die, 11,298 cells of 1,563.1 µm² and 22 macros of 1,692.4 µm², 23.216 mW and 24.042 mW, 0 DRC violations, 17.0 min, 551 hold buffers, pass. fol_ilv, on the earlier minimum port delays of ±62.5 ps: setup +3.4 ps and +362.3 ps, hold +56.5 ps and +3.6 ps, 41.3 % of a 111.1 µm square die, 29,982 cells of 3,983.8 µm² and 9 macros of 919.3 µm², 20.458 mW and 22.648 mW, 0 DRC violations, 198.8 min, pass. fol_spill on the same budget and its present sources, with the spill write path sized for a burst end in every slot: setup +34.8 ps and +459.6 ps, hold +66.7 ps and +32.8 ps, 43.6 % of a 123.3 µm square die, 38,231 cells of 4,862.5 µm² and 11 macros of 1,530.0 µm², 15.110 mW and 17.542 mW, 0 DRC violations, 55.5 min, 3,272 hold buffers, pass. fol_ingress stopped in global routing (two context-store macros with facing pins) and misses the output budget by 125.6 ps on `o_tok`. fol_siso, with its tiles placed at the core edges, reached +419.6 ps after global routing and was stopped in its third detailed-routing pass, with 10,824 and 1,698 violations after the first two passes (11,200 and 1,750 on the macro placer's places), so the macro channel is not the main cause of its routing violations. fol_regs and the front-end units fol_acq, fol_sync, fol_fade and fol_mf are not laid out on the present budget (`doc/layout.rst`) | `make pnr UNIT=<unit>`, `make pnr-gate UNIT=<unit>` |
 | Fixed-point loss against a floating-point max-log-MAP receiver at BER 1e-4, K = 1,024 | at most 0.3 dB | default build −0.23 dB (3.98 dB against 4.21 dB), lean build −0.17 dB (4.04 dB). With the burst gain in the reference path the fixed-point receivers reach 3.97 and 4.01 dB, and the run gave −0.87 and −0.83 dB against a float point of 4.84 dB. The float receiver is unchanged, but its bit error rate is not monotonic where whole bursts fail (1.4e-4 at 4.16 dB, 2.6e-4 at 4.35 dB and 2.8e-4 at 4.65 dB), so the sweep placed its point far from the earlier run | `make link-fixed` |
 | Same, K = 64 | at most 0.3 dB | default build +0.01 dB (7.30 dB against 7.29 dB), lean build +0.02 dB (7.31 dB). With the burst gain in the reference path −0.14 and −0.08 dB (7.27 and 7.32 dB against a float point of 7.41 dB), 14 minutes for both K on 3 workers of a busy machine | `make link-fixed` |
 | Synchronization loss at BER 1e-4, K = 1,024 | at most 0.5 dB | on the two-stage acquisition, not bracketed and far above the target in both builds, missed. The bit error rate levels off at 3.1e-3 at 5.30 dB in the default build and at 2.3e-3 at 5.20 and 5.45 dB in the lean build, 1.30 and 1.49 dB above ideal synchronization (4.00 and 3.96 dB), while 0.7 % and 0.5 % of the detected bursts slip and 1.2 % of the bursts are missed there. At ideal synchronization plus 0.5 dB it is 9.0e-3 and 5.0e-3 over 2,000 bursts. The sweep was stopped for time | `make link-sync` |
@@ -465,12 +465,10 @@ busy machine.
   counted there at step 10), so that task cannot fail on the outer range. The
   time of `make formal` on the eight jobs of CI was not measured. On two
   cores it took 211 s.
-- Layout: fol_out passes `make pnr` and `make pnr-gate` on the present
-  minimum port delays of ±155 ps with a 20 ps hold margin. fol_ilv and
-  fol_jobq pass on the earlier ±62.5 ps and have not been laid out again.
-  fol_spill was laid out on the earlier ±205 ps with no hold margin, where
-  203 `o_tok` outputs miss hold at the fast corner by up to 17.2 ps, and has
-  not finished a layout on the present figure. fol_ingress stops in global
+- Layout: fol_out, fol_jobq and fol_spill pass `make pnr` and `make
+  pnr-gate` on the present minimum port delays of ±155 ps with a 20 ps hold
+  margin. fol_ilv passes on the earlier ±62.5 ps and has not been laid out
+  again. fol_ingress stops in global
   routing, in the channel between two context-store macros whose pins face
   each other, and its `o_tok` output misses the setup budget by 125.6 ps
   behind the channel select logic (an RTL change). fol_siso, with fixed
