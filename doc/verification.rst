@@ -207,11 +207,9 @@ entry point on a clean clone with an empty ``HOME`` on two cores:
 
 ``make`` then runs with ``JOBS`` at the two cores that ``nproc`` reports.
 On the 8-core machine, with cores 0 and 1 kept free of other jobs and the
-other six at a load of about 20 to 27, ``.ci/run`` passed in 43 minutes
-49 seconds and took 4,050 s of CPU time. The run was made on the revision
-before the shared front-end slot input was merged. For at least 17 minutes
-of ``make test`` a process from outside the run shared one of the two
-cores, so ``make test`` took longer than it would have alone.
+other six running a layout, ``make synth`` and a load test, ``.ci/run``
+passed in 33 minutes 10 seconds on the revision with the spill write path
+sized for a burst end in every slot.
 
 .. list-table::
    :header-rows: 1
@@ -220,25 +218,28 @@ cores, so ``make test`` took longer than it would have alone.
    * - Step of ``.ci/run`` on two cores
      - Wall time
      - Result
-   * - Python environment, ``make lint``, ``make elab``, ``make ram-report``
-       and ``make coverage``
-     - 38 s together
-     - passed
    * - ``make formal``, 38 tasks on 2 jobs
-     - 211 s (421 s of task time)
+     - 206 s (412 s of task time)
      - 38 passed
    * - ``make test`` beside ``make synth-lean``
-     - 1,742 s (``make synth-lean`` 348 s)
-     - 248 passed, 9 strict expected failures, 182,230 cells
+     - 1,222 s (``make synth-lean`` 188 s)
+     - 289 passed, 5 strict expected failures, 186,335 cells
    * - ``make mutants`` on 2 workers
-     - 638 s
-     - 229 killed, 31 proved equivalent, 2 waived
-   * - Whole ``.ci/run``
-     - 2,629 s
+     - 513 s
+     - 228 killed, 31 proved equivalent, 2 waived
+   * - Whole ``.ci/run``, with the Python environment, lint, elab,
+       ``make ram-report`` and ``make coverage``
+     - 1,990 s
      - passed
 
-``make test`` alone on the same two cores, from a clean clone with an empty
-``HOME`` and with the same tests, took 1,019 s and 1,992 s of CPU time.
+An earlier run of the whole ``.ci/run`` on the same two cores, on the
+revision before the shared front-end slot input was merged, passed in
+43 minutes 49 seconds while the other six cores were at a load of about 20
+to 27, and a process from outside the run shared one of the two cores for at
+least 17 minutes of ``make test``.
+
+On that earlier revision ``make test`` alone on the same two cores, from a
+clean clone with an empty ``HOME``, took 1,019 s and 1,992 s of CPU time.
 On the revision before the per-burst gain was merged, the middle of
 ``make ci`` was run again on the same two cores, from a clean clone with an empty ``HOME`` and no outside
 process. ``make test`` beside ``make synth-lean`` took 1,375 s (2,731 s of

@@ -103,18 +103,18 @@ make ci PYTHON=build/venv/bin/python
 | `make mutants` | every row of the mutant table (`dv/mutants/mutants.tsv`): each killed row's own test and cocotb case on its mutant, each proved row's equivalence proof, and the waived rows counted. The rows of one testbench share a copy of `rtl/` and its builds, each row behind a run-time select, after the copy has passed their tests with no row selected. It prints the rows killed, proved equivalent, waived and not closed per unit and fails on any row not closed or on more than two waived rows |
 | `make coverage` | merges the counts of `make test` with `verilator_coverage`, prints line and branch figures per unit for both builds, the top-level port bits that toggle and every cover point, and fails below 95 % of lines or branches in a unit, on a port bit that does not toggle both ways, on an unhit cover point or on an unused waiver (`dv/coverage/waivers.tsv`), except the misses listed in `dv/coverage/known_misses.tsv` and below |
 
-The last two-core run of `.ci/run` (clean clone, empty HOME, `taskset -c
-0,1`, so `JOBS=2`) was made before the spill write path was sized for a
-burst end in every slot, and passed in 39 minutes 53 seconds. On the present
-RTL `make ci` was run on four workers of an 8-core machine beside a layout.
-Lint, elab and `make ram-report` passed, `make formal` passed 38 of 38
-tasks in 111 s, `make test` passed 289 tests with 5 strict expected
-failures in 663 s beside `make synth-lean` (186,335 cells), and `make
-mutants` closed 254 of the 261 rows of the table. The other 7 rows named
-lines of `fol_spill_wr.sv` that the last RTL change had moved. `relocate`
-followed them and all 7 were then killed on their own, and `make coverage`
-passed on the counts of that `make test`. The steps of earlier two-core
-runs are in the verification document, section Run time.
+On the last full run of `.ci/run`, on a clean clone with an empty HOME
+restricted to two cores of an 8-core machine (`taskset -c 0,1`, so
+`JOBS=2`), the whole run passed in 33 minutes 10 seconds. Lint and elab
+passed for both builds, `make ram-report` passed, `make formal` passed 38
+of 38 tasks in 206 s, `make test` passed 289 tests with 5 strict expected
+failures in 1,222 s beside `make synth-lean` (186,335 cells), `make
+mutants` closed all 261 rows of the table in 513 s (228 killed, 31 proved
+equivalent, 2 waived) and `make coverage` passed. The other cores of the
+machine ran a layout, `make synth` and a load test. Commits after that run
+change only the README and documents in `doc/` that `make ci` does not
+read. The steps of the run are in the verification document, section
+Run time.
 
 These targets run outside CI:
 
@@ -203,7 +203,7 @@ cover points in `dv/sva/*_cov.sv`.
 | Top-level port bits toggling both ways | every bit | 369 of 412 bits in each build, counted after the first reset, 29 waived as tied off, the other 14 listed as known misses because no allowed transfer drives them | `make coverage` |
 | Cover points of the requirements' corner cases, result statuses, AXI responses, job locations at a channel reset and burst formats | every point hit | 40 of 40 hit in the default build, where the check is made. The lean build hits 39, all but `c_segment_max`, which only the default-build format test of fol_siso reaches | `make coverage` |
 | Mutant campaign, 160 drawn rows over the units outside the front end | every survivor explained | 136 killed (85.0 %) in the campaign run. Of its 24 survivors, 7 are killed by tests added for them, 1 (M174) by the unit tests since the RAM wrappers scramble stale read data, 1 (M48) by a read-timing assertion and 1 (M53) by a test added for it, 13 are proved equivalent and 1 (M129) is waived | `make mutants-all` |
-| Whole mutant table, 261 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 228 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed: 254 rows in 303 s on 4 workers in `make ci`, and the 7 rows whose lines had moved on their own | `make mutants` |
+| Whole mutant table, 261 rows, each killed row on its own recorded test, each proved row on its proof | every row killed, proved equivalent or waived, at most two waived | 228 killed, 31 proved equivalent, 2 waived (M25, M129), 0 not closed, 513 s on 2 workers in the two-core `.ci/run` | `make mutants` |
 | Mutant campaign, 73 drawn rows over the front-end units | every survivor explained | 60 killed (82.2 %), 3 more killed by tests added for them, 10 proved equivalent, none open | `make mutants-all` |
 | Correctness properties and the inner state-metric range at 7 bits | proved | 38 of 38 tasks pass: seven proofs by k-induction (unbounded), the metric range as an induction split into 19 step tasks and a base task from reset (unbounded), nine bounded runs from reset that are checks and not proofs, and two cover tasks, with the bounds and reductions in Verification, Formal proofs. 228 s on 2 jobs in the two-core `.ci/run` | `make formal` |
 | State-metric range of the outer half at 7 bits and of the inner half at full width | proved | 71 of 71 tasks pass: two inductions split into one task per lemma, the outer half at 7 bits (50 step tasks and a base task from reset) and the inner half at full width (19 step tasks and a base task), unbounded. 5,785 s on 3 jobs of a busy machine | `make formal-full` |
@@ -523,7 +523,7 @@ busy machine.
   1,600 to 2,000 cycles, not run), completes normally instead of as ABORTED.
   The ingress load tests check the pick bounds, and no top-level test runs a
   group reset at full load with a burst ending at the request.
-- On two cores `.ci/run` took 40 minutes, inside the 60 minutes set for a
+- On two cores `.ci/run` took 33 minutes, inside the 60 minutes set for a
   two-core machine and the 120 that CI allows, but above the half hour
   aimed at. `make test` beside `make synth-lean` is more than half of it,
   and no test was shortened to save time.
