@@ -381,10 +381,11 @@ so c(8) meets the peak of the output symbol. z is rotated by index r into
 The default table is c(k) = round(2047·h0(k/2 − 4)/h0(0)) for k = 0 to 15,
 with h0 the Laurent main pulse for BT 0.3 and L = 3 centred on its peak
 (section 3.1.1 of the thesis). h0 is built from the phase pulse of the
-untruncated Gaussian pulse, held at 0 before t = 0 and at 1/2 from t = 3T,
-which reproduces the ISI term of 0.057 Eb. The table is 0, 0, 0, 0, 0, 70,
-575, 1559, 2047, 1559, 575, 70, 0, 0, 0, 0. A symbol without noise then gives d·y of about 70 at an
-interpolant level of 2,048, varying by about 10% with the neighbouring symbols.
+untruncated Gaussian pulse, held at 0 up to and including t = 0 and at 1/2
+from t = 3T, which reproduces the ISI term of 0.057 Eb. The table is 0, 0, 0,
+0, 0, 70, 575, 1559, 2047, 1559, 575, 70, 0, 0, 0, 0. A symbol without noise
+then gives d·y of about 70 at an interpolant level of 2,048, varying by about
+10% with the neighbouring symbols.
 
 **Output schedule.** Lead-mode strobes u = 0 to 5 only fill the window.
 Every later strobe produces y and Q for its output symbol, and k below

@@ -19,8 +19,8 @@ advance per symbol is exact.
 
 The Laurent main pulse h0 follows Appendix A of the thesis "Reduced-Complexity
 Coded GMSK Systems Using Iterative Decoding". It is built from the phase pulse
-of the untruncated Gaussian pulse, held at 0 up to t = 0 and at 1/2 from
-t = L on, so its cut-off tails are lumped into the ends. This keeps h0
+of the untruncated Gaussian pulse, held at 0 up to and including t = 0 and
+at 1/2 from t = L on, so its cut-off tails are lumped into the ends. This keeps h0
 symmetric and reproduces the ISI term of 0.057 Eb of section 3.3.1 ("Gray
 coding" property of the Laurent PAM process). Building h0 from the rescaled
 pulse instead gives 0.0548 Eb. The two versions of h0 differ by less than 0.5%
